@@ -1,0 +1,12 @@
+// Combinational read of one destination's health state
+interface atl_hlookup_if #(
+    parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST
+);
+  localparam int unsigned DEST_W = $clog2(NUM_DEST);
+
+  logic [DEST_W-1:0]       dest;
+  atl_pkg::dest_state_e    state;
+
+  modport client(output dest, input state);
+  modport health(input dest, output state);
+endinterface
