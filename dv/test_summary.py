@@ -1,0 +1,87 @@
+#!/usr/bin/env python3
+"""Counts cocotb results: `test_summary.py RESULTS TARGET...`, `--check FILE.xml` or
+`--collect STAMP DEST ROOT...`."""
+import shutil
+import sys
+import xml.etree.ElementTree as ET
+from pathlib import Path
+
+
+def read_cases(path):
+    """Return (name, passed) per testcase of one cocotb results file."""
+    cases = []
+    for case in ET.parse(path).getroot().iter("testcase"):
+        failed = case.find("failure") is not None or case.find("error") is not None
+        cases.append((f"{case.get('classname')}.{case.get('name')}", not failed))
+    return cases
+
+
+def check(path):
+    path = Path(path)
+    if not path.is_file():
+        print(f"{path}: no results, the simulation did not finish")
+        return 1
+    cases = read_cases(path)
+    failed = [name for name, ok in cases if not ok]
+    for name in failed:
+        print(f"FAIL {name}")
+    if not cases:
+        print(f"{path}: no test ran")
+        return 1
+    return 1 if failed else 0
+
+
+def collect(stamp, dest, roots):
+    """Copy the cocotb results files written since STAMP under ROOTS into DEST."""
+    since = Path(stamp).stat().st_mtime
+    dest = Path(dest).resolve()
+    found = sorted({p.resolve() for root in roots for p in Path(root).rglob("results*.xml")})
+    for number, path in enumerate(found):
+        if ".git" in path.parts or dest in path.resolve().parents:
+            continue
+        if path.stat().st_mtime > since:
+            shutil.copy(path, dest / f"{number:03d}_{path.name}")
+    return 0
+
+
+def summarize(results, targets):
+    passed = failed = 0
+    for target in targets:
+        files = sorted((results / target).glob("*.xml"))
+        target_failed = (results / f"{target}.failed").exists()
+        counted_failure = False
+        for path in files:
+            try:
+                cases = read_cases(path)
+            except ET.ParseError:
+                print(f"FAIL {target}: unreadable {path.name}")
+                failed += 1
+                counted_failure = True
+                continue
+            for name, ok in cases:
+                if ok:
+                    passed += 1
+                else:
+                    print(f"FAIL {target}: {name}")
+                    failed += 1
+                    counted_failure = True
+        # A target that failed without a failing test (build error, crash,
+        # missing results) counts as one failure
+        if target_failed and not counted_failure:
+            print(f"FAIL {target}: target failed")
+            failed += 1
+    if passed + failed == 0:
+        print("no tests ran")
+        failed = 1
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    if len(sys.argv) == 3 and sys.argv[1] == "--check":
+        sys.exit(check(sys.argv[2]))
+    if len(sys.argv) >= 5 and sys.argv[1] == "--collect":
+        sys.exit(collect(sys.argv[2], sys.argv[3], sys.argv[4:]))
+    if len(sys.argv) >= 2:
+        sys.exit(summarize(Path(sys.argv[1]), sys.argv[2:]))
+    sys.exit(__doc__)
