@@ -21,13 +21,17 @@ interface atl_rob_alloc_if #(
   logic                        append_write;
   logic [atl_pkg::LEN_W-1:0]   append_len;
   logic                        append_reserve;
+  // AxLEN as received, so that an unsupported read can return AxLEN+1 beats
+  logic [7:0]                  append_axi_len;  // requested by ingress
 
   modport ingress(
       input local_valid, local_token, rsv_avail,
-      output append_valid, append_token, append_id, append_write, append_len, append_reserve
+      output append_valid, append_token, append_id, append_write, append_len, append_reserve,
+      append_axi_len
   );
   modport rob(
       output local_valid, local_token, rsv_avail,
-      input append_valid, append_token, append_id, append_write, append_len, append_reserve
+      input append_valid, append_token, append_id, append_write, append_len, append_reserve,
+      append_axi_len
   );
 endinterface

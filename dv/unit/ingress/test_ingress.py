@@ -1,0 +1,714 @@
+"""Unit smoke test of the request ingress against expectations from the specification."""
+
+import random
+from collections import deque
+from dataclasses import dataclass, field
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+NUM_TAGS = 64
+BASE = 0x40_0000_0000
+SHIFT = 20
+SESSION = 5
+SRC_NODE = 0x155
+
+MSG_RD_REQ, MSG_WR_REQ, MSG_DRAIN_MARKER = 0, 1, 2
+ERR_UNSUPPORTED, ERR_DECODE, ERR_DEST_FAILED, ERR_TAGS_QUARANTINED = 1, 2, 3, 4
+DEST_HEALTHY, DEST_SUSPECT, DEST_FAILED, DEST_DRAINING = 0, 1, 2, 3
+
+
+def field_of(value, low, width):
+    return (value >> low) & ((1 << width) - 1)
+
+
+def decode_header(value):
+    return {
+        "mtype": field_of(value, 0, 3),
+        "tag": field_of(value, 3, 9),
+        "gen": field_of(value, 12, 4),
+        "session": field_of(value, 16, 4),
+        "src": field_of(value, 20, 10),
+        "dst": field_of(value, 30, 10),
+        "tclass": field_of(value, 40, 2),
+        "len": field_of(value, 42, 2),
+        "status": field_of(value, 44, 2),
+        "marker": field_of(value, 46, 2),
+        "prot": field_of(value, 48, 3),
+        "addr": field_of(value, 64, 64),
+    }
+
+
+@dataclass
+class Request:
+    write: bool
+    axi_id: int
+    addr: int
+    length: int = 0
+    size: int = 6
+    burst: int = 1
+    prot: int = 0
+    beats: list = field(default_factory=list)
+
+
+class Harness:
+    """Drives the harness one cycle at a time: inputs at the falling edge, sampling once settled."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.cycle = 0
+        self.ar = deque()
+        self.aw = deque()
+        self.w = deque()
+        self.w_hold = False
+        self.w_shown = False
+        self.tbl = deque()
+        self.tbl_answers = []
+        self.markers = deque()
+        self.health = deque()
+        self.unsent = deque()
+        self.returns = deque()
+        self.return_tags = True
+        self.knobs = {
+            "hdr_ready": 1,
+            "data_ready": 1,
+            "lp_block": 0,
+            "session_valid": 1,
+            "free_hold": 0,
+            "all_quarantined": 0,
+            "local_avail": 1,
+            "rsv_avail": NUM_TAGS,
+        }
+        self.headers = []
+        self.beats = []
+        self.allocs = []
+        self.appends = []
+        self.completions = []
+        self.aborts = []
+        self.discards = []
+        self.events = [0, 0, 0, 0]
+        self.ar_accept_cycles = []
+        self.w_accepted = 0
+
+    def set_inputs(self):
+        dut = self.dut
+        for name, value in self.knobs.items():
+            getattr(dut, name).value = value
+        dut.aperture_base.value = BASE
+        dut.window_shift.value = SHIFT
+        dut.session.value = SESSION
+        dut.src_node.value = SRC_NODE
+
+        if self.ar:
+            req = self.ar[0]
+            dut.arvalid.value = 1
+            dut.arid.value = req.axi_id
+            dut.araddr.value = req.addr
+            dut.arlen.value = req.length
+            dut.arsize.value = req.size
+            dut.arburst.value = req.burst
+            dut.arprot.value = req.prot
+        else:
+            dut.arvalid.value = 0
+        if self.aw:
+            req = self.aw[0]
+            dut.awvalid.value = 1
+            dut.awid.value = req.axi_id
+            dut.awaddr.value = req.addr
+            dut.awlen.value = req.length
+            dut.awsize.value = req.size
+            dut.awburst.value = req.burst
+            dut.awprot.value = req.prot
+        else:
+            dut.awvalid.value = 0
+        # A beat once shown stays until taken
+        if self.w and (self.w_shown or not self.w_hold):
+            data, strb, last = self.w[0]
+            dut.wvalid.value = 1
+            dut.wdata.value = data
+            dut.wstrb.value = strb
+            dut.wlast.value = last
+        else:
+            dut.wvalid.value = 0
+
+        if self.tbl:
+            write, sel, index, wdata = self.tbl[0]
+            dut.tbl_req_valid.value = 1
+            dut.tbl_req_write.value = write
+            dut.tbl_req_sel.value = sel
+            dut.tbl_req_index.value = index
+            dut.tbl_req_wdata.value = wdata
+        else:
+            dut.tbl_req_valid.value = 0
+
+        if self.markers:
+            dest, num = self.markers[0]
+            dut.marker_valid.value = 1
+            dut.marker_dest.value = dest
+            dut.marker_num.value = num
+        else:
+            dut.marker_valid.value = 0
+
+        dut.hset_valid.value = 0
+        if self.health:
+            dest, state = self.health.popleft()
+            dut.hset_valid.value = 1
+            dut.hset_dest.value = dest
+            dut.hset_state.value = state
+        dut.unsent_valid.value = 0
+        if self.unsent:
+            dut.unsent_valid.value = 1
+            dut.unsent_tag.value = self.unsent.popleft()
+        dut.ret_valid.value = 0
+        if self.returns:
+            dut.ret_valid.value = 1
+            dut.ret_tag.value = self.returns.popleft()
+
+    def sample(self):
+        dut = self.dut
+        if not dut.rst_n.value:
+            return
+        if dut.arvalid.value and dut.arready.value:
+            self.ar.popleft()
+            self.ar_accept_cycles.append(self.cycle)
+        if dut.awvalid.value and dut.awready.value:
+            self.aw.popleft()
+        self.w_shown = bool(dut.wvalid.value) and not dut.wready.value
+        if dut.wvalid.value and dut.wready.value:
+            self.w.popleft()
+            self.w_accepted += 1
+        if self.tbl and dut.tbl_ack.value:
+            write = self.tbl.popleft()[0]
+            if not write:
+                self.tbl_answers.append(dut.tbl_ack_rdata.value)
+        if self.markers and dut.marker_ready.value:
+            self.markers.popleft()
+
+        if dut.alloc_valid.value:
+            self.allocs.append((self.cycle, int(dut.alloc_tag.value), int(dut.alloc_gen.value)))
+        if dut.append_valid.value:
+            self.appends.append(
+                {
+                    "token": int(dut.append_token.value),
+                    "id": int(dut.append_id.value),
+                    "write": int(dut.append_write.value),
+                    "len": int(dut.append_len.value),
+                    "axi_len": int(dut.append_axi_len.value),
+                    "reserve": int(dut.append_reserve.value),
+                }
+            )
+        if dut.cpl_valid.value:
+            self.completions.append((int(dut.cpl_token.value), int(dut.cpl_code.value)))
+        events = int(dut.local_events.value)
+        for bit in range(4):
+            self.events[bit] += (events >> bit) & 1
+
+        if dut.tx_req_valid.value and dut.tx_req_abort.value:
+            self.aborts.append(self.cycle)
+        if dut.tx_req_valid.value and dut.tx_discard.value:
+            self.discards.append(self.cycle)
+            if self.return_tags:
+                self.returns.append(int(dut.tx_req_tag.value))
+
+        if dut.hdr_valid.value:
+            header = decode_header(int(dut.hdr_hdr.value))
+            header["cycle"] = self.cycle
+            header["lane"] = "hdr"
+            self.headers.append(header)
+            if header["mtype"] != MSG_DRAIN_MARKER and self.return_tags:
+                self.returns.append(header["tag"])
+        if dut.data_valid.value and dut.data_ready.value:
+            beat = {
+                "cycle": self.cycle,
+                "sop": int(dut.data_sop.value),
+                "eop": int(dut.data_eop.value),
+                "data": int(dut.data_data.value),
+                "be": int(dut.data_be.value),
+            }
+            self.beats.append(beat)
+            if beat["sop"]:
+                header = decode_header(int(dut.data_hdr.value))
+                header["cycle"] = self.cycle
+                header["lane"] = "data"
+                header["beats_m1"] = int(dut.data_beats_m1.value)
+                self.headers.append(header)
+                if self.return_tags:
+                    self.returns.append(header["tag"])
+
+    async def run(self):
+        while True:
+            await FallingEdge(self.dut.clk)
+            self.set_inputs()
+            await ReadOnly()
+            self.sample()
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def settle(self, limit=2000):
+        """Wait until every queued stimulus is taken and the ingress is idle."""
+        for _ in range(limit):
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            busy = int(self.dut.ingress_busy.value)
+            if not (self.ar or self.aw or self.w or self.tbl or self.markers or busy):
+                await RisingEdge(self.dut.clk)
+                return
+        raise AssertionError("ingress did not settle")
+
+    def map_window(self, window, dest, valid=1):
+        self.tbl.append((1, 0, window, (valid << 10) | dest))
+
+    def set_class(self, axi_id, tclass):
+        self.tbl.append((1, 1, axi_id, tclass))
+
+    def read(self, axi_id, addr, length=0, **kwargs):
+        self.ar.append(Request(False, axi_id, addr, length, **kwargs))
+
+    def write(self, axi_id, addr, length=0, seed=0, **kwargs):
+        req = Request(True, axi_id, addr, length, **kwargs)
+        for beat in range(length + 1):
+            data = (seed * 0x1_0000 + beat + 1) * 0x0123_4567_89AB_CDEF
+            data = (data << 256) | data
+            strb = (0xFFFF_FFFF_0000_FFFF ^ (seed + beat)) & ((1 << 64) - 1)
+            req.beats.append((data, strb))
+            self.w.append((data, strb, int(beat == length)))
+        self.aw.append(req)
+        return req
+
+
+def window_addr(window, offset):
+    return BASE + (window << SHIFT) + offset
+
+
+async def start(dut, default_map=True):
+    cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
+    harness = Harness(dut)
+    dut.rst_n.value = 0
+    harness.set_inputs()
+    cocotb.start_soon(harness.run())
+    await harness.cycles(5)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    if default_map:
+        for window in range(8):
+            harness.map_window(window, 100 + window)
+        for axi_id in range(4):
+            harness.set_class(axi_id, axi_id)
+        await harness.settle()
+    return harness
+
+
+def check_request_header(header, write, window, offset, length=0, tclass=0, prot=0):
+    assert header["mtype"] == (MSG_WR_REQ if write else MSG_RD_REQ), header
+    assert header["dst"] == 100 + window, header
+    assert header["addr"] == offset, header
+    assert header["len"] == length, header
+    assert header["session"] == SESSION, header
+    assert header["src"] == SRC_NODE, header
+    assert header["tclass"] == tclass, header
+    assert header["prot"] == prot, header
+    assert header["status"] == 0, header
+
+
+@cocotb.test()
+async def reads_many_ids_one_per_cycle(dut):
+    harness = await start(dut)
+    count = 200
+    for n in range(count):
+        harness.read(n % 256, window_addr(n % 8, (n * 64) % 4096), prot=n % 8)
+    await harness.settle()
+
+    headers = [h for h in harness.headers if h["lane"] == "hdr"]
+    assert len(headers) == count
+    for n, header in enumerate(headers):
+        tclass = n if n < 4 else 0
+        check_request_header(header, False, n % 8, (n * 64) % 4096, tclass=tclass, prot=n % 8)
+    span = headers[-1]["cycle"] - headers[0]["cycle"]
+    assert span == count - 1, f"{count} reads took {span + 1} cycles on the header lane"
+    accept_span = harness.ar_accept_cycles[-1] - harness.ar_accept_cycles[0]
+    assert accept_span == count - 1, f"AR accepted over {accept_span + 1} cycles"
+    assert all(a["reserve"] == 1 for a in harness.appends[-count:])
+
+
+@cocotb.test()
+async def reads_one_id_one_per_cycle(dut):
+    harness = await start(dut)
+    count = 150
+    for n in range(count):
+        harness.read(3, window_addr(2, n * 64 % 4096), length=0)
+    await harness.settle()
+    headers = [h for h in harness.headers if h["lane"] == "hdr"]
+    assert len(headers) == count
+    for n, header in enumerate(headers):
+        check_request_header(header, False, 2, n * 64 % 4096, tclass=3)
+    assert headers[-1]["cycle"] - headers[0]["cycle"] == count - 1
+    appends = harness.appends[-count:]
+    assert [a["token"] for a in appends] == [h["tag"] for h in headers]
+
+
+def expected_write_beats(harness, writes):
+    headers = [h for h in harness.headers if h["lane"] == "data"]
+    assert len(headers) == len(writes)
+    expected = []
+    for req, header in zip(writes, headers):
+        window = (req.addr - BASE) >> SHIFT
+        offset = (req.addr - BASE) & ((1 << SHIFT) - 1)
+        check_request_header(header, True, window, offset, req.length, tclass=req.axi_id)
+        assert header["beats_m1"] == req.length
+        expected += [(index == 0, index == req.length, data, strb)
+                     for index, (data, strb) in enumerate(req.beats)]
+    got = [(bool(b["sop"]), bool(b["eop"]), b["data"], b["be"]) for b in harness.beats]
+    assert got == expected
+    return len(expected)
+
+
+@cocotb.test()
+async def writes_one_beat_per_cycle(dut):
+    harness = await start(dut)
+
+    # Equal lengths stream without a gap once the first write is out
+    for length in (3, 0):
+        harness.beats.clear()
+        harness.headers.clear()
+        writes = [harness.write(n % 4, window_addr(n % 8, 0x1000 + n * 256 % 0x1000), length, seed=n)
+                  for n in range(24)]
+        await harness.settle()
+        total = expected_write_beats(harness, writes)
+        span = harness.beats[-1]["cycle"] - harness.beats[0]["cycle"]
+        assert span == total - 1, f"{total} beats took {span + 1} cycles"
+
+    # Mixed lengths with backpressure on the data lane
+    harness.beats.clear()
+    harness.headers.clear()
+    writes = [harness.write(n % 4, window_addr(n % 8, 0x2000 + n * 256 % 0x1000), (0, 3, 1, 2)[n % 4],
+                            seed=n + 100) for n in range(40)]
+    for n in range(200):
+        harness.knobs["data_ready"] = int(n % 5 != 2)
+        await harness.cycles(1)
+    harness.knobs["data_ready"] = 1
+    await harness.settle()
+    expected_write_beats(harness, writes)
+
+
+@cocotb.test()
+async def reads_pass_a_write_waiting_for_data(dut):
+    harness = await start(dut)
+    harness.w_hold = True
+    harness.write(9, window_addr(1, 0x40), 3, seed=7)
+    for n in range(40):
+        harness.read(9, window_addr(0, n * 64 % 4096))
+    await harness.cycles(80)
+    assert len([h for h in harness.headers if h["lane"] == "hdr"]) == 40
+    assert not [h for h in harness.headers if h["lane"] == "data"]
+    harness.w_hold = False
+    await harness.settle()
+    data_headers = [h for h in harness.headers if h["lane"] == "data"]
+    assert len(data_headers) == 1 and data_headers[0]["len"] == 3
+    assert len(harness.beats) == 4
+
+
+@cocotb.test()
+async def local_completions(dut):
+    harness = await start(dut)
+    harness.map_window(5, 105, valid=0)
+    harness.health.append((103, DEST_FAILED))
+    harness.health.append((104, DEST_DRAINING))
+    await harness.settle()
+
+    cases = [
+        (lambda: harness.read(1, window_addr(0, 0), size=5), ERR_UNSUPPORTED, 0),
+        (lambda: harness.read(1, window_addr(0, 0xFC0), length=1), ERR_UNSUPPORTED, 1),
+        (lambda: harness.read(1, window_addr(0, 0x20)), ERR_UNSUPPORTED, 0),
+        (lambda: harness.read(1, window_addr(0, 0), length=15), ERR_UNSUPPORTED, 15),
+        (lambda: harness.read(2, window_addr(0, 0), burst=2), ERR_UNSUPPORTED, 0),
+        (lambda: harness.write(2, window_addr(0, 0), length=7), ERR_UNSUPPORTED, 7),
+        (lambda: harness.read(2, BASE - 64), ERR_DECODE, 0),
+        (lambda: harness.read(2, window_addr(1024, 0)), ERR_DECODE, 0),
+        (lambda: harness.read(2, window_addr(5, 0)), ERR_DECODE, 0),
+        (lambda: harness.write(3, window_addr(5, 0), length=2), ERR_DECODE, 2),
+        (lambda: harness.read(3, window_addr(3, 0)), ERR_DEST_FAILED, 0),
+        (lambda: harness.write(3, window_addr(4, 0), length=3), ERR_DEST_FAILED, 3),
+    ]
+    for issue, code, axi_len in cases:
+        issue()
+        await harness.settle()
+        assert harness.completions, f"no completion for code {code}"
+        token, got = harness.completions.pop()
+        assert got == code, (got, code)
+        assert token >= NUM_TAGS
+        append = harness.appends[-1]
+        assert append["token"] == token and append["axi_len"] == axi_len and append["reserve"] == 0
+    assert not harness.headers
+    assert harness.events[:3] == [6, 4, 2], harness.events
+
+    # Free list empty with every tag quarantined
+    harness.knobs["free_hold"] = 1
+    harness.knobs["all_quarantined"] = 1
+    harness.read(0, window_addr(0, 0))
+    await harness.settle()
+    assert harness.completions.pop()[1] == ERR_TAGS_QUARANTINED
+    assert harness.events[3] == 1
+
+    # Free list empty with live tags: wait for one
+    harness.knobs["all_quarantined"] = 0
+    harness.read(0, window_addr(0, 0x40))
+    alloc_count = len(harness.allocs)
+    await harness.cycles(30)
+    assert len(harness.allocs) == alloc_count and not harness.completions
+    harness.knobs["free_hold"] = 0
+    await harness.settle()
+    assert harness.headers[-1]["addr"] == 0x40
+    assert not harness.completions
+
+    # A read waits for its reservation and holds the requests behind it
+    harness.knobs["rsv_avail"] = 3
+    harness.read(0, window_addr(0, 0x100), length=3)
+    await harness.cycles(20)
+    assert len(harness.allocs) == alloc_count + 1
+    harness.write(1, window_addr(0, 0x200), 0, seed=1)
+    await harness.cycles(20)
+    assert len(harness.allocs) == alloc_count + 1
+    harness.knobs["rsv_avail"] = 4
+    await harness.settle()
+    assert len(harness.allocs) == alloc_count + 3
+
+    # The buffer must have every slot back after the dropped writes
+    harness.headers.clear()
+    for n in range(40):
+        harness.write(1, window_addr(0, 0x100), 0, seed=n)
+    await harness.settle()
+    assert len([h for h in harness.headers if h["lane"] == "data"]) == 40
+
+
+@cocotb.test()
+async def head_abort_and_discard(dut):
+    harness = await start(dut)
+    harness.knobs["hdr_ready"] = 0
+    harness.knobs["data_ready"] = 0
+    harness.write(0, window_addr(6, 0x80), 3, seed=1)
+    await harness.cycles(20)
+    harness.read(0, window_addr(6, 0))
+    harness.read(0, window_addr(7, 0))
+    await harness.cycles(20)
+    assert len(harness.allocs) == 3
+    harness.health.append((106, DEST_FAILED))
+    await harness.cycles(10)
+    assert len(harness.discards) == 2 and len(harness.aborts) == 2
+    harness.unsent.append(harness.allocs[2][1])
+    await harness.cycles(5)
+    harness.knobs["hdr_ready"] = 1
+    harness.knobs["data_ready"] = 1
+    await harness.settle()
+    assert len(harness.discards) == 3 and len(harness.aborts) == 2
+    assert not harness.headers
+
+    # Settling above needs every buffer slot back; the slots must also work again
+    writes = [harness.write(1, window_addr(0, 0x100), 3, seed=n) for n in range(12)]
+    await harness.settle()
+    expected_write_beats(harness, writes)
+
+
+@cocotb.test()
+async def markers_keep_queue_order(dut):
+    harness = await start(dut)
+    harness.knobs["hdr_ready"] = 0
+    harness.read(0, window_addr(1, 0))
+    await harness.cycles(10)
+    harness.markers.append((101, 2))
+    await harness.cycles(5)
+    harness.read(0, window_addr(1, 0x40))
+    await harness.cycles(10)
+    harness.knobs["hdr_ready"] = 1
+    await harness.settle()
+    kinds = [h["mtype"] for h in harness.headers]
+    assert kinds == [MSG_RD_REQ, MSG_DRAIN_MARKER, MSG_RD_REQ], kinds
+    marker = harness.headers[1]
+    assert marker["dst"] == 101 and marker["marker"] == 2
+    assert marker["src"] == SRC_NODE and marker["session"] == SESSION
+
+
+@cocotb.test()
+async def low_power_and_session_hold_traffic(dut):
+    harness = await start(dut)
+    harness.knobs["lp_block"] = 1
+    harness.read(0, window_addr(0, 0))
+    harness.read(0, window_addr(9, 0))
+    count_before = len(harness.appends)
+    await harness.cycles(40)
+    assert len(harness.appends) == count_before
+    assert not harness.headers
+    assert int(dut.ingress_busy.value) == 1
+
+    harness.knobs["lp_block"] = 0
+    harness.knobs["session_valid"] = 0
+    await harness.cycles(30)
+    assert len(harness.appends) == count_before + 2
+    assert not harness.headers
+    harness.knobs["session_valid"] = 1
+    await harness.settle()
+    assert len(harness.headers) == 1
+
+
+@cocotb.test()
+async def table_readback_and_reset(dut):
+    harness = await start(dut, default_map=False)
+    harness.map_window(17, 0x2AB)
+    harness.set_class(200, 2)
+    harness.tbl.append((0, 0, 17, 0))
+    harness.tbl.append((0, 1, 200, 0))
+    harness.tbl.append((0, 0, 18, 0))
+    await harness.settle()
+    # An entry never written reads as not valid, its destination bits are undefined
+    answers = harness.tbl_answers[-3:]
+    assert [int(answer) for answer in answers[:2]] == [(1 << 10) | 0x2AB, 2], answers
+    assert str(answers[2][10]) == "0", answers
+
+    # Readies are low in reset and a read in the first cycle after it is taken
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    harness.read(0, window_addr(0, 0))
+    await ReadOnly()
+    assert not int(dut.arready.value) and not int(dut.awready.value) and not int(dut.wready.value)
+    await harness.cycles(3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    start_cycle = harness.cycle
+    await harness.settle()
+    assert harness.ar_accept_cycles[-1] == start_cycle
+    assert harness.completions[-1][1] == ERR_DECODE
+
+
+def expected_outcome(req, failed_windows, invalid_windows):
+    """Local error code of a request, or None for a link request, from the specification's rules."""
+    page_end = (req.addr % 4096) + (req.length + 1) * 64
+    if req.burst != 1 or req.size != 6 or req.length > 3 or req.addr % 64 or page_end > 4096:
+        return ERR_UNSUPPORTED
+    offset = req.addr - BASE
+    if offset < 0 or (offset >> SHIFT) >= 1024:
+        return ERR_DECODE
+    window = offset >> SHIFT
+    if window >= 8 or window in invalid_windows:
+        return ERR_DECODE
+    if window in failed_windows:
+        return ERR_DEST_FAILED
+    return None
+
+
+@cocotb.test()
+async def random_traffic_with_backpressure(dut):
+    rng = random.Random(20)
+    harness = await start(dut)
+    failed_windows = {3}
+    invalid_windows = {6}
+    harness.health.append((103, DEST_FAILED))
+    harness.map_window(6, 106, valid=0)
+    await harness.settle()
+
+    reads, writes = [], []
+    for n in range(400):
+        write = rng.random() < 0.4
+        roll = rng.random()
+        window = rng.randrange(10)
+        offset = rng.randrange(64) * 64
+        length = rng.randrange(4)
+        kwargs = {}
+        if roll < 0.05:
+            kwargs["size"] = 5
+        elif roll < 0.08:
+            length = rng.choice((4, 9, 15))
+        elif roll < 0.10:
+            offset += 8
+        elif roll < 0.12:
+            offset = 4096 - 64
+            length = max(length, 1)
+        addr = window_addr(window, offset) if roll > 0.02 else BASE - 4096
+        axi_id = rng.randrange(6)
+        if write:
+            writes.append(harness.write(axi_id, addr, length, seed=n, **kwargs))
+        else:
+            harness.read(axi_id, addr, length, **kwargs)
+            reads.append(harness.ar[-1])
+
+    while harness.ar or harness.aw or harness.w:
+        # Rewrites with unchanged values steal pipeline cycles without changing outcomes
+        if not harness.tbl and rng.random() < 0.1:
+            window = rng.randrange(8)
+            harness.map_window(window, 100 + window, valid=int(window not in invalid_windows))
+            harness.tbl.append((0, 0, window, 0))
+        harness.knobs["hdr_ready"] = int(rng.random() < 0.8)
+        harness.knobs["data_ready"] = int(rng.random() < 0.8)
+        harness.knobs["lp_block"] = int(rng.random() < 0.05)
+        harness.knobs["free_hold"] = int(rng.random() < 0.1)
+        harness.w_hold = rng.random() < 0.2
+        await harness.cycles(1)
+    for name, value in (("hdr_ready", 1), ("data_ready", 1), ("lp_block", 0), ("free_hold", 0)):
+        harness.knobs[name] = value
+    harness.w_hold = False
+    await harness.settle()
+
+    completions = iter(harness.completions)
+    link_reads, link_writes = [], []
+    for write, issued in ((False, reads), (True, writes)):
+        appends = [a for a in harness.appends if a["write"] == int(write)]
+        assert len(appends) == len(issued)
+        for req, append in zip(issued, appends):
+            assert (append["id"], append["axi_len"]) == (req.axi_id, req.length)
+        for req, append in zip(issued, appends):
+            code = expected_outcome(req, failed_windows, invalid_windows)
+            if code is None:
+                assert append["token"] < NUM_TAGS
+                assert append["reserve"] == int(not write)
+                (link_writes if write else link_reads).append(req)
+            else:
+                assert append["token"] >= NUM_TAGS
+    local_appends = [a for a in harness.appends if a["token"] >= NUM_TAGS]
+    assert len(local_appends) == len(harness.completions)
+    for append, (token, _) in zip(local_appends, completions):
+        assert append["token"] == token
+
+    read_headers = [h for h in harness.headers if h["lane"] == "hdr"]
+    assert len(read_headers) == len(link_reads)
+    for req, header in zip(link_reads, read_headers):
+        window = (req.addr - BASE) >> SHIFT
+        tclass = req.axi_id if req.axi_id < 4 else 0
+        check_request_header(header, False, window, (req.addr - BASE) & ((1 << SHIFT) - 1), req.length,
+                             tclass=tclass)
+    data_headers = [h for h in harness.headers if h["lane"] == "data"]
+    assert len(data_headers) == len(link_writes)
+    expected = []
+    for req in link_writes:
+        expected += [(index == 0, index == req.length, data, strb)
+                     for index, (data, strb) in enumerate(req.beats)]
+    got = [(bool(b["sop"]), bool(b["eop"]), b["data"], b["be"]) for b in harness.beats]
+    assert got == expected
+
+
+@cocotb.test()
+async def health_recheck_and_full_buffer(dut):
+    harness = await start(dut)
+
+    # The destination fails while the request waits for a tag
+    harness.knobs["free_hold"] = 1
+    harness.read(4, window_addr(2, 0))
+    await harness.cycles(20)
+    assert not harness.appends
+    harness.health.append((102, DEST_FAILED))
+    await harness.settle()
+    assert harness.completions == [(NUM_TAGS, ERR_DEST_FAILED)]
+    harness.knobs["free_hold"] = 0
+    harness.health.append((102, DEST_HEALTHY))
+
+    # Writes fill the data buffer while the data lane is held, then drain in order
+    harness.knobs["data_ready"] = 0
+    writes = [harness.write(n % 4, window_addr(0, n * 64 % 4096), 0, seed=n) for n in range(40)]
+    await harness.cycles(80)
+    assert harness.w_accepted == 32
+    assert not int(dut.wready.value)
+    harness.knobs["data_ready"] = 1
+    await harness.settle()
+    expected_write_beats(harness, writes)

@@ -1,0 +1,151 @@
+// Assertions on the request ingress
+module atl_ingress_chk #(
+    parameter int unsigned ID_W = atl_pkg::AXI_ID_W,
+    parameter int unsigned DATA_W = atl_pkg::DATA_W,
+    parameter int unsigned WBUF_BEATS = 32,
+    localparam int unsigned REQ_W = ID_W + atl_pkg::AXI_ADDR_W + 8 + 3 + 2 + 1 + 4 + 3,
+    localparam int unsigned W_W = DATA_W + DATA_W / 8 + 1,
+    localparam int unsigned SLOT_W = $clog2(WBUF_BEATS)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI request channels
+    input logic             arvalid,
+    input logic             arready,
+    input logic [REQ_W-1:0] ar_payload,
+    input logic             awvalid,
+    input logic             awready,
+    input logic [REQ_W-1:0] aw_payload,
+    input logic             wvalid,
+    input logic             wready,
+    input logic [  W_W-1:0] w_payload,
+    input logic             wlast,
+
+    // W beats against their AW
+    input logic       w_take,
+    input logic [7:0] w_beat,
+    input logic [7:0] w_len,
+
+    // Sends and grants
+    input logic               hdr_valid,
+    input atl_pkg::msg_type_e hdr_mtype,
+    input logic               data_valid,
+    input logic               data_sop,
+    input logic               req_valid,
+    input logic               req_abort,
+    input logic               grant,
+
+    // Allocation and low power
+    input logic lp_block,
+    input logic alloc_valid,
+    input logic append_valid,
+
+    // Request queue and write data buffer
+    input logic                  queue_push,
+    input logic                  queue_in_ready,
+    input logic                  buf_write,
+    input logic [    SLOT_W-1:0] buf_slot,
+    input logic [WBUF_BEATS-1:0] slot_free,
+    input logic [WBUF_BEATS-1:0] slot_release
+);
+
+  import atl_pkg::*;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Nothing is accepted in reset
+  a_ready_low_in_reset :
+  assert property (disable iff (1'b0) !rst_n |-> !arready && !awready && !wready);
+
+  // AXI handshakes
+  a_ar_stable :
+  assert property (arvalid && !arready |=> arvalid && $stable(ar_payload));
+  a_aw_stable :
+  assert property (awvalid && !awready |=> awvalid && $stable(aw_payload));
+  a_w_stable :
+  assert property (wvalid && !wready |=> wvalid && $stable(w_payload));
+
+  a_w_count :
+  assert property (w_take |-> (wlast == (w_beat == w_len)));
+
+  // Link requests leave only on grant
+  a_hdr_granted :
+  assert property (hdr_valid && (hdr_mtype != MSG_DRAIN_MARKER) |->
+      req_valid && !req_abort && grant);
+  a_data_granted :
+  assert property (data_valid && data_sop |-> req_valid && !req_abort && grant);
+  a_abort_not_granted :
+  assert property (req_valid && req_abort |-> !grant);
+
+  // Low power
+  a_no_alloc_in_lp :
+  assert property (lp_block |-> !alloc_valid && !append_valid);
+  a_no_send_in_lp :
+  assert property (lp_block |-> !hdr_valid && !(data_valid && data_sop));
+
+  // Storage
+  a_queue_no_overflow :
+  assert property (queue_push |-> queue_in_ready);
+  a_buffer_no_overflow :
+  assert property (buf_write |-> slot_free[buf_slot]);
+  a_slot_single_release :
+  assert property ((slot_release & slot_free) == '0);
+
+  // Cover points
+  c_reads_back_to_back :
+  cover property (hdr_valid && (hdr_mtype == MSG_RD_REQ) ##1
+      hdr_valid && (hdr_mtype == MSG_RD_REQ));
+  c_write_beats_back_to_back :
+  cover property (data_valid && data_sop ##1 data_valid && !data_sop);
+  c_head_abort :
+  cover property (req_valid && req_abort);
+  c_buffer_full :
+  cover property (slot_free == '0);
+
+endmodule
+
+bind atl_ingress atl_ingress_chk #(
+    .ID_W      (ID_W),
+    .DATA_W    (DATA_W),
+    .WBUF_BEATS(WBUF_BEATS)
+) u_ingress_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .arvalid(axi.arvalid),
+    .arready(axi.arready),
+    .ar_payload({
+      axi.arid, axi.araddr, axi.arlen, axi.arsize, axi.arburst, axi.arlock, axi.arcache, axi.arprot
+    }),
+    .awvalid(axi.awvalid),
+    .awready(axi.awready),
+    .aw_payload({
+      axi.awid, axi.awaddr, axi.awlen, axi.awsize, axi.awburst, axi.awlock, axi.awcache, axi.awprot
+    }),
+    .wvalid(axi.wvalid),
+    .wready(axi.wready),
+    .w_payload({axi.wdata, axi.wstrb, axi.wlast}),
+    .wlast(axi.wlast),
+    .w_take(u_wbuf.w_take),
+    .w_beat(u_wbuf.w_beat),
+    .w_len(u_wbuf.w_len),
+    .hdr_valid(tx_hdr.valid),
+    .hdr_mtype(tx_hdr.hdr.mtype),
+    .data_valid(tx_data.valid),
+    .data_sop(tx_data.sop),
+    .req_valid(tx.req_valid),
+    .req_abort(tx.req_abort),
+    .grant(tx.grant),
+    .lp_block(pwr.lp_block),
+    .alloc_valid(alloc.valid),
+    .append_valid(rob.append_valid),
+    .queue_push(u_tx.queue_push),
+    .queue_in_ready(u_tx.queue_in_ready),
+    .buf_write(u_wbuf.w_store),
+    .buf_slot(u_wbuf.free_slot),
+    .slot_free(u_wbuf.slot_free),
+    .slot_release(u_wbuf.slot_release)
+);

@@ -1,0 +1,473 @@
+// The ingress pipeline takes one read or staged write per cycle.
+// Stage 1 decodes the address and reads the map RAM, stage 2 resolves the map
+// entry, the fast-fail health state and the class, and stage 3 allocates a link
+// tag or a local token and appends it to the ID's list in the reorder buffer.
+// Local errors complete in stage 3, and link requests go on to the request queue.
+module atl_ingress_pipe #(
+    parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
+    parameter int unsigned ID_W = atl_pkg::AXI_ID_W,
+    parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST,
+    parameter int unsigned SLOT_W = 5,
+    localparam int unsigned TAG_W = $clog2(NUM_TAGS),
+    localparam int unsigned DEST_W = $clog2(NUM_DEST),
+    localparam int unsigned SLOT_CNT_W = TAG_W + 1,
+    localparam int unsigned MAX_BEATS = atl_pkg::MAX_BEATS,
+    localparam int unsigned LEN_W = atl_pkg::LEN_W,
+    localparam int unsigned GEN_W = atl_pkg::GEN_W,
+    localparam int unsigned CLASS_W = atl_pkg::CLASS_W
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [63:0] aperture_base,
+    input logic [ 5:0] window_shift,
+
+    // AR
+    input  logic            ar_valid,
+    output logic            ar_ready,
+    input  logic [ID_W-1:0] ar_id,
+    input  logic [    63:0] ar_addr,
+    input  logic [     7:0] ar_len,
+    input  logic [     2:0] ar_size,
+    input  logic [     1:0] ar_burst,
+    input  logic [     2:0] ar_prot,
+
+    // Staged write with complete data
+    input  logic                             aw_head_valid,
+    output logic                             aw_head_pop,
+    input  logic [     ID_W-1:0]             aw_head_id,
+    input  logic [         64:0]             aw_head_offset,
+    input  logic [          7:0]             aw_head_len,
+    input  logic [          2:0]             aw_head_prot,
+    input  logic                             aw_head_supported,
+    input  logic [MAX_BEATS-1:0][SLOT_W-1:0] aw_head_slots,
+
+          atl_tbl_if.ingress       tbl,
+          atl_hlookup_if.client    hl_map,
+          atl_hlookup_if.client    hl_alloc,
+          atl_alloc_if.ingress     alloc,
+          atl_rob_alloc_if.ingress rob,
+          atl_cpl_if.source        cpl,
+    input logic                    lp_block,
+
+    // Link request into the request queue
+    output logic                             push_valid,
+    input  logic                             push_ready,
+    output logic                             push_write,
+    output logic [    TAG_W-1:0]             push_tag,
+    output logic [    GEN_W-1:0]             push_gen,
+    output logic [   DEST_W-1:0]             push_dest,
+    output logic [  CLASS_W-1:0]             push_tclass,
+    output logic [    LEN_W-1:0]             push_len,
+    output logic [          2:0]             push_prot,
+    output logic [         63:0]             push_addr,
+    output logic [MAX_BEATS-1:0][SLOT_W-1:0] push_slots,
+
+    // Buffered beats of a write that completed locally
+    output logic                             free_valid,
+    output logic [MAX_BEATS-1:0][SLOT_W-1:0] free_slots,
+    output logic [    LEN_W-1:0]             free_len,
+
+    output logic local_unsupported,
+    output logic local_decode,
+    output logic local_dest_failed,
+    output logic local_tags_quarantined,
+    output logic busy
+);
+
+  import atl_pkg::*;
+
+  localparam int unsigned NUM_WINDOWS = 1024;
+  localparam int unsigned WINDOW_W = $clog2(NUM_WINDOWS);
+  localparam int unsigned CLASS_ENTRIES = 1 << ID_W;
+  localparam int unsigned AR_W = ID_W + 65 + 8 + 3 + 1;
+
+  typedef logic [MAX_BEATS-1:0][SLOT_W-1:0] slots_t;
+
+  typedef struct packed {
+    logic            write;
+    logic [ID_W-1:0] id;
+    logic [7:0]      axi_len;
+    logic [2:0]      prot;
+    logic            supported;
+    slots_t          slots;
+    logic            below;
+    logic [63:0]     offset;
+  } s1_t;
+
+  typedef struct packed {
+    logic                write;
+    logic [ID_W-1:0]     id;
+    logic [7:0]          axi_len;
+    logic [2:0]          prot;
+    logic                supported;
+    slots_t              slots;
+    logic                outside;
+    logic [WINDOW_W-1:0] window;
+    logic [63:0]         addr;
+  } s2_t;
+
+  typedef struct packed {
+    logic               write;
+    logic [ID_W-1:0]    id;
+    logic [7:0]         axi_len;
+    logic [2:0]         prot;
+    slots_t             slots;
+    err_code_e          code;
+    logic [DEST_W-1:0]  dest;
+    logic [CLASS_W-1:0] tclass;
+    logic [63:0]        addr;
+  } s3_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [DEST_W-1:0] dest;
+  } map_entry_t;
+
+  // AR skid queue
+  logic                         ar_in_ready;
+  logic                         ar_out_valid;
+  logic                         ar_out_ready;
+  logic       [       AR_W-1:0] ar_out_data;
+  logic       [       ID_W-1:0] ar_q_id;
+  logic       [           64:0] ar_q_offset;
+  logic       [            7:0] ar_q_len;
+  logic       [            2:0] ar_q_prot;
+  logic                         ar_q_supported;
+  logic                         ar_supported;
+  logic       [            1:0] ar_count;
+
+  // Stages
+  logic                         s1_valid;
+  logic                         s2_valid;
+  logic                         s3_valid;
+  s1_t                          s1;
+  s2_t                          s2;
+  s3_t                          s3;
+  s1_t                          s1_in;
+  s2_t                          s2_in;
+  s3_t                          s3_in;
+  logic                         s1_load;
+  logic                         s1_adv;
+  logic                         s2_adv;
+  logic                         s3_adv;
+  logic                         pick_aw;
+  logic                         prefer_aw;
+
+  // Tables
+  logic       [NUM_WINDOWS-1:0] map_valid;
+  logic       [    CLASS_W-1:0] class_table    [CLASS_ENTRIES];
+  logic                         tbl_take;
+  logic                         tbl_busy;
+  logic                         tbl_sel_q;
+  logic                         tbl_valid_q;
+  logic       [    CLASS_W-1:0] tbl_class_q;
+  logic                         map_en;
+  logic                         map_we;
+  logic       [   WINDOW_W-1:0] map_addr;
+  logic       [     DEST_W-1:0] map_rdata;
+  logic                         map_fresh;
+  map_entry_t                   map_entry;
+  map_entry_t                   map_hold;
+
+  // Stage 1 address decode
+  logic       [           63:0] window_full;
+  logic       [           63:0] addr_mask;
+  logic                         outside;
+
+  // Stage 3 decisions
+  logic                         dest_down;
+  logic                         link_wanted;
+  logic                         rsv_ok;
+  logic                         link_go;
+  logic                         local_go;
+  err_code_e                    local_code;
+
+  function automatic logic down(input dest_state_e state);
+    return (state == DEST_FAILED) || (state == DEST_DRAINING);
+  endfunction
+
+  // AR check and skid queue. The aperture offset is taken here and at AW
+  // staging to keep the subtract off the arbitration path.
+  atl_ingress_check u_ar_check (
+      .addr     (ar_addr[11:0]),
+      .len      (ar_len),
+      .size     (ar_size),
+      .burst    (ar_burst),
+      .supported(ar_supported)
+  );
+
+  atl_fifo #(
+      .DEPTH(2),
+      .WIDTH(AR_W)
+  ) u_ar_queue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (ar_valid),
+      .in_ready (ar_in_ready),
+      .in_data  ({ar_id, {1'b0, ar_addr} - {1'b0, aperture_base}, ar_len, ar_prot, ar_supported}),
+      .out_valid(ar_out_valid),
+      .out_ready(ar_out_ready),
+      .out_data (ar_out_data),
+      .count    (ar_count)
+  );
+
+  assign ar_ready = rst_n && ar_in_ready;
+  assign {ar_q_id, ar_q_offset, ar_q_len, ar_q_prot, ar_q_supported} = ar_out_data;
+
+  // Round-robin pick between reads and staged writes
+  assign pick_aw = aw_head_valid && (!ar_out_valid || prefer_aw);
+  assign s1_load = (ar_out_valid || aw_head_valid) && (!s1_valid || s1_adv);
+  assign aw_head_pop = s1_load && pick_aw;
+  assign ar_out_ready = s1_load && !pick_aw;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_aw <= 1'b0;
+    end else if (s1_load) begin
+      prefer_aw <= !pick_aw;
+    end
+  end
+
+  always_comb begin
+    s1_in = '0;
+    if (pick_aw) begin
+      s1_in.write                 = 1'b1;
+      s1_in.id                    = aw_head_id;
+      s1_in.axi_len               = aw_head_len;
+      s1_in.prot                  = aw_head_prot;
+      s1_in.supported             = aw_head_supported;
+      s1_in.slots                 = aw_head_slots;
+      {s1_in.below, s1_in.offset} = aw_head_offset;
+    end else begin
+      s1_in.id                    = ar_q_id;
+      s1_in.axi_len               = ar_q_len;
+      s1_in.prot                  = ar_q_prot;
+      s1_in.supported             = ar_q_supported;
+      {s1_in.below, s1_in.offset} = ar_q_offset;
+    end
+  end
+
+  // Stage 1 window and map read
+  assign window_full = s1.offset >> window_shift;
+  assign addr_mask = ~({64{1'b1}} << window_shift);
+  assign outside = s1.below || (window_full[63:WINDOW_W] != '0);
+
+  always_comb begin
+    s2_in           = '0;
+    s2_in.write     = s1.write;
+    s2_in.id        = s1.id;
+    s2_in.axi_len   = s1.axi_len;
+    s2_in.prot      = s1.prot;
+    s2_in.supported = s1.supported;
+    s2_in.slots     = s1.slots;
+    s2_in.outside   = outside;
+    s2_in.window    = window_full[WINDOW_W-1:0];
+    s2_in.addr      = s1.offset & addr_mask;
+  end
+
+  // Register accesses take the map port for one cycle and hold stage 1
+  assign tbl_take = tbl.req_valid && !tbl_busy;
+  assign s1_adv   = s1_valid && !tbl_take && (!s2_valid || s2_adv);
+
+  assign map_en   = tbl_take ? !tbl.req_sel : (s1_adv && s1.supported && !outside);
+  assign map_we   = tbl_take && tbl.req_write;
+  assign map_addr = tbl_take ? tbl.req_index : window_full[WINDOW_W-1:0];
+
+  atl_ram_1p #(
+      .WORDS(NUM_WINDOWS),
+      .WIDTH(DEST_W)
+  ) u_map (
+      .clk  (clk),
+      .en   (map_en),
+      .we   (map_we),
+      .addr (map_addr),
+      .wdata(tbl.req_wdata[DEST_W-1:0]),
+      .rdata(map_rdata)
+  );
+
+  // Valid bits live in flops so that reset leaves every window unmapped
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      map_valid <= '0;
+    end else if (tbl_take && tbl.req_write && !tbl.req_sel) begin
+      map_valid[tbl.req_index] <= tbl.req_wdata[WINDOW_W];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int id = 0; id < CLASS_ENTRIES; id++) begin
+        class_table[id] <= '0;
+      end
+    end else if (tbl_take && tbl.req_write && tbl.req_sel && (tbl.req_index < 10'(CLASS_ENTRIES))) begin
+      class_table[tbl.req_index[ID_W-1:0]] <= tbl.req_wdata[CLASS_W-1:0];
+    end
+  end
+
+  // Register access answer, one cycle after the access
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tbl_busy <= 1'b0;
+    end else begin
+      tbl_busy <= tbl_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tbl_take) begin
+      tbl_sel_q   <= tbl.req_sel;
+      tbl_valid_q <= map_valid[tbl.req_index];
+      tbl_class_q <= class_table[tbl.req_index[ID_W-1:0]];
+    end
+  end
+
+  assign tbl.ack = tbl_busy;
+  assign tbl.ack_rdata = tbl_sel_q ? 16'(tbl_class_q) : 16'({tbl_valid_q, map_rdata});
+
+  // Stage 2 map entry, fast fail and class
+
+  // A register access can overwrite the RAM output while stage 2 waits, so we
+  // keep the entry from its first cycle.
+  assign map_entry = map_fresh ? '{valid: map_valid[s2.window], dest: map_rdata} : map_hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      map_fresh <= 1'b0;
+    end else begin
+      map_fresh <= s1_adv;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (map_fresh) begin
+      map_hold <= map_entry;
+    end
+  end
+
+  assign hl_map.dest = map_entry.dest;
+
+  always_comb begin
+    s3_in         = '0;
+    s3_in.write   = s2.write;
+    s3_in.id      = s2.id;
+    s3_in.axi_len = s2.axi_len;
+    s3_in.prot    = s2.prot;
+    s3_in.slots   = s2.slots;
+    s3_in.dest    = map_entry.dest;
+    s3_in.tclass  = class_table[s2.id];
+    s3_in.addr    = s2.addr;
+    if (!s2.supported) begin
+      s3_in.code = ERR_UNSUPPORTED;
+    end else if (s2.outside || !map_entry.valid) begin
+      s3_in.code = ERR_DECODE;
+    end else if (down(hl_map.state)) begin
+      s3_in.code = ERR_DEST_FAILED;
+    end else begin
+      s3_in.code = ERR_NONE;
+    end
+  end
+
+  assign s2_adv = s2_valid && (!s3_valid || s3_adv);
+
+  // Stage 3 allocation
+  assign hl_alloc.dest = s3.dest;
+  assign dest_down = down(hl_alloc.state);
+
+  // An empty free list is waited out unless every tag in use is quarantined
+  assign link_wanted = (s3.code == ERR_NONE) && !dest_down &&
+      (alloc.free_valid || !alloc.all_quarantined);
+
+  always_comb begin
+    if (s3.code != ERR_NONE) begin
+      local_code = s3.code;
+    end else if (dest_down) begin
+      local_code = ERR_DEST_FAILED;
+    end else begin
+      local_code = ERR_TAGS_QUARANTINED;
+    end
+  end
+
+  assign rsv_ok = s3.write || (rob.rsv_avail > SLOT_CNT_W'(s3.axi_len[LEN_W-1:0]));
+  assign link_go = s3_valid && link_wanted && alloc.free_valid && rsv_ok && push_ready && !lp_block;
+  assign local_go = s3_valid && !link_wanted && rob.local_valid && !lp_block;
+  assign s3_adv = link_go || local_go;
+
+  assign alloc.valid = link_go;
+  assign alloc.tag = alloc.free_tag;
+  assign alloc.gen = alloc.free_gen;
+  assign alloc.id = s3.id;
+  assign alloc.write = s3.write;
+  assign alloc.len = s3.axi_len[LEN_W-1:0];
+  assign alloc.dest = s3.dest;
+  assign alloc.tclass = s3.tclass;
+  assign alloc.prot = s3.prot;
+  assign alloc.addr = s3.addr;
+
+  assign rob.append_valid = s3_adv;
+  assign rob.append_token = link_go ? {1'b0, alloc.free_tag} : rob.local_token;
+  assign rob.append_id = s3.id;
+  assign rob.append_write = s3.write;
+  assign rob.append_len = s3.axi_len[LEN_W-1:0];
+  assign rob.append_axi_len = s3.axi_len;
+  assign rob.append_reserve = link_go && !s3.write;
+
+  assign cpl.valid = local_go;
+  assign cpl.token = rob.local_token;
+  assign cpl.code = local_code;
+  assign cpl.priority_return = 1'b0;
+
+  assign push_valid = link_go;
+  assign push_write = s3.write;
+  assign push_tag = alloc.free_tag;
+  assign push_gen = alloc.free_gen;
+  assign push_dest = s3.dest;
+  assign push_tclass = s3.tclass;
+  assign push_len = s3.axi_len[LEN_W-1:0];
+  assign push_prot = s3.prot;
+  assign push_addr = s3.addr;
+  assign push_slots = s3.slots;
+
+  // Unsupported writes never buffered their beats
+  assign free_valid = local_go && s3.write && (local_code != ERR_UNSUPPORTED);
+  assign free_slots = s3.slots;
+  assign free_len = s3.axi_len[LEN_W-1:0];
+
+  assign local_unsupported = local_go && (local_code == ERR_UNSUPPORTED);
+  assign local_decode = local_go && (local_code == ERR_DECODE);
+  assign local_dest_failed = local_go && (local_code == ERR_DEST_FAILED);
+  assign local_tags_quarantined = local_go && (local_code == ERR_TAGS_QUARANTINED);
+
+  // Stage registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid <= 1'b0;
+      s2_valid <= 1'b0;
+      s3_valid <= 1'b0;
+    end else begin
+      if (s1_load || s1_adv) begin
+        s1_valid <= s1_load;
+      end
+      if (s1_adv || s2_adv) begin
+        s2_valid <= s1_adv;
+      end
+      if (s2_adv || s3_adv) begin
+        s3_valid <= s2_adv;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_load) begin
+      s1 <= s1_in;
+    end
+    if (s1_adv) begin
+      s2 <= s2_in;
+    end
+    if (s2_adv) begin
+      s3 <= s3_in;
+    end
+  end
+
+  assign busy = (ar_count != '0) || s1_valid || s2_valid || s3_valid;
+
+endmodule

@@ -1,0 +1,250 @@
+// Write staging and write data buffer of the request ingress.
+// Every AW is checked on arrival and waits here until all of its W beats have
+// been taken, so a write never enters the pipeline ahead of its data. Beats of a
+// supported write go to free slots of the data buffer, and each staged AW keeps
+// the list of its slots. An unsupported write's beats are taken and dropped.
+module atl_ingress_wbuf #(
+    parameter int unsigned ID_W = atl_pkg::AXI_ID_W,
+    parameter int unsigned DATA_W = atl_pkg::DATA_W,
+    parameter int unsigned WBUF_BEATS = 32,
+    parameter int unsigned STAGE_DEPTH = 8,
+    localparam int unsigned STRB_W = DATA_W / 8,
+    localparam int unsigned BUF_W = DATA_W + STRB_W,
+    localparam int unsigned SLOT_W = $clog2(WBUF_BEATS),
+    localparam int unsigned MAX_BEATS = atl_pkg::MAX_BEATS,
+    localparam int unsigned LEN_W = atl_pkg::LEN_W
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [63:0] aperture_base,
+
+    // AW and W
+    input  logic              aw_valid,
+    output logic              aw_ready,
+    input  logic [  ID_W-1:0] aw_id,
+    input  logic [      63:0] aw_addr,
+    input  logic [       7:0] aw_len,
+    input  logic [       2:0] aw_size,
+    input  logic [       1:0] aw_burst,
+    input  logic [       2:0] aw_prot,
+    input  logic              w_valid,
+    output logic              w_ready,
+    input  logic [DATA_W-1:0] w_data,
+    input  logic [STRB_W-1:0] w_strb,
+
+    // Head of the staging queue, a write whose data is complete
+    output logic                             head_valid,
+    input  logic                             head_pop,
+    output logic [     ID_W-1:0]             head_id,
+    output logic [         64:0]             head_offset,
+    output logic [          7:0]             head_len,
+    output logic [          2:0]             head_prot,
+    output logic                             head_supported,
+    output logic [MAX_BEATS-1:0][SLOT_W-1:0] head_slots,
+
+    // Slot release: a whole write from allocation, a whole write from TX, one TX beat
+    input logic                             alloc_free_valid,
+    input logic [MAX_BEATS-1:0][SLOT_W-1:0] alloc_free_slots,
+    input logic [    LEN_W-1:0]             alloc_free_len,
+    input logic                             tx_free_valid,
+    input logic [MAX_BEATS-1:0][SLOT_W-1:0] tx_free_slots,
+    input logic [    LEN_W-1:0]             tx_free_len,
+    input logic                             beat_free_valid,
+    input logic [   SLOT_W-1:0]             beat_free_slot,
+
+    // Buffer read port for TX, data one cycle after rd_en
+    input  logic              rd_en,
+    input  logic [SLOT_W-1:0] rd_slot,
+    output logic [ BUF_W-1:0] rd_data,
+
+    output logic busy
+);
+
+  localparam int unsigned PTR_W = (STAGE_DEPTH > 1) ? $clog2(STAGE_DEPTH) : 1;
+  localparam int unsigned CNT_W = $clog2(STAGE_DEPTH + 1);
+
+  // Staging queue
+  logic [ID_W-1:0] stage_id[STAGE_DEPTH];
+  logic [64:0] stage_offset[STAGE_DEPTH];
+  logic [7:0] stage_len[STAGE_DEPTH];
+  logic [2:0] stage_prot[STAGE_DEPTH];
+  logic [MAX_BEATS-1:0][SLOT_W-1:0] stage_slots[STAGE_DEPTH];
+  logic [STAGE_DEPTH-1:0] stage_supported;
+
+  logic [PTR_W-1:0] head_ptr;
+  logic [PTR_W-1:0] tail_ptr;
+  logic [PTR_W-1:0] data_ptr;
+  logic [CNT_W-1:0] stage_count;
+  logic [CNT_W-1:0] complete_count;
+  logic [7:0] w_beat;
+
+  logic aw_supported;
+  logic aw_push;
+  logic w_open;
+  logic w_supported;
+  logic [7:0] w_len;
+  logic w_take;
+  logic w_store;
+  logic w_done;
+
+  // Slot free map
+  logic [WBUF_BEATS-1:0] slot_free;
+  logic [WBUF_BEATS-1:0] slot_release;
+  logic [WBUF_BEATS-1:0] slot_take;
+  logic [SLOT_W-1:0] free_slot;
+  logic slot_available;
+
+  function automatic logic [WBUF_BEATS-1:0] slot_mask(input logic [MAX_BEATS-1:0][SLOT_W-1:0] slots,
+                                                      input logic [LEN_W-1:0] len);
+    logic [WBUF_BEATS-1:0] mask;
+    mask = '0;
+    for (int beat = 0; beat < MAX_BEATS; beat++) begin
+      if (beat <= int'(len)) begin
+        mask[slots[beat]] = 1'b1;
+      end
+    end
+    return mask;
+  endfunction
+
+  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(STAGE_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  // AW check and push
+  atl_ingress_check u_aw_check (
+      .addr     (aw_addr[11:0]),
+      .len      (aw_len),
+      .size     (aw_size),
+      .burst    (aw_burst),
+      .supported(aw_supported)
+  );
+
+  assign aw_ready = rst_n && (stage_count != CNT_W'(STAGE_DEPTH));
+  assign aw_push  = aw_valid && aw_ready;
+
+  always_ff @(posedge clk) begin
+    if (aw_push) begin
+      stage_id[tail_ptr] <= aw_id;
+      stage_offset[tail_ptr] <= {1'b0, aw_addr} - {1'b0, aperture_base};
+      stage_len[tail_ptr] <= aw_len;
+      stage_prot[tail_ptr] <= aw_prot;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_supported <= '0;
+    end else if (aw_push) begin
+      stage_supported[tail_ptr] <= aw_supported;
+    end
+  end
+
+  // W beats belong to the oldest AW whose data is not complete
+  assign w_open      = (stage_count != complete_count);
+  assign w_supported = stage_supported[data_ptr];
+  assign w_len       = stage_len[data_ptr];
+  assign w_ready     = rst_n && w_open && (!w_supported || slot_available);
+  assign w_take      = w_valid && w_ready;
+  assign w_store     = w_take && w_supported;
+  assign w_done      = w_take && (w_beat == w_len);
+
+  always_ff @(posedge clk) begin
+    if (w_store) begin
+      stage_slots[data_ptr][w_beat[LEN_W-1:0]] <= free_slot;
+    end
+  end
+
+  // Pointers and counts
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_ptr       <= '0;
+      tail_ptr       <= '0;
+      data_ptr       <= '0;
+      stage_count    <= '0;
+      complete_count <= '0;
+      w_beat         <= '0;
+    end else begin
+      if (aw_push) begin
+        tail_ptr <= next_ptr(tail_ptr);
+      end
+      if (head_pop) begin
+        head_ptr <= next_ptr(head_ptr);
+      end
+      if (w_done) begin
+        data_ptr <= next_ptr(data_ptr);
+      end
+      if (aw_push != head_pop) begin
+        stage_count <= aw_push ? stage_count + 1'b1 : stage_count - 1'b1;
+      end
+      if (w_done != head_pop) begin
+        complete_count <= w_done ? complete_count + 1'b1 : complete_count - 1'b1;
+      end
+      if (w_take) begin
+        w_beat <= w_done ? '0 : w_beat + 1'b1;
+      end
+    end
+  end
+
+  assign head_valid     = (complete_count != '0);
+  assign head_id        = stage_id[head_ptr];
+  assign head_offset    = stage_offset[head_ptr];
+  assign head_len       = stage_len[head_ptr];
+  assign head_prot      = stage_prot[head_ptr];
+  assign head_supported = stage_supported[head_ptr];
+  assign head_slots     = stage_slots[head_ptr];
+
+  // Lowest free slot
+  always_comb begin
+    free_slot = '0;
+    for (int slot = WBUF_BEATS - 1; slot >= 0; slot--) begin
+      if (slot_free[slot]) begin
+        free_slot = SLOT_W'(slot);
+      end
+    end
+  end
+
+  assign slot_available = |slot_free;
+
+  always_comb begin
+    slot_take = '0;
+    if (w_store) begin
+      slot_take[free_slot] = 1'b1;
+    end
+    slot_release = '0;
+    if (alloc_free_valid) begin
+      slot_release |= slot_mask(alloc_free_slots, alloc_free_len);
+    end
+    if (tx_free_valid) begin
+      slot_release |= slot_mask(tx_free_slots, tx_free_len);
+    end
+    if (beat_free_valid) begin
+      slot_release[beat_free_slot] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_free <= '1;
+    end else if (w_store || alloc_free_valid || tx_free_valid || beat_free_valid) begin
+      slot_free <= (slot_free & ~slot_take) | slot_release;
+    end
+  end
+
+  // Data buffer, strobes above data
+  atl_ram_1r1w #(
+      .WORDS(WBUF_BEATS),
+      .WIDTH(BUF_W)
+  ) u_data (
+      .clk    (clk),
+      .rd_en  (rd_en),
+      .rd_addr(rd_slot),
+      .rd_data(rd_data),
+      .wr_en  (w_store),
+      .wr_addr(free_slot),
+      .wr_data({w_strb, w_data}),
+      .wr_mask({BUF_W{1'b1}})
+  );
+
+  assign busy = (stage_count != '0) || !(&slot_free);
+
+endmodule
