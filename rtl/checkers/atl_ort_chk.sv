@@ -1,0 +1,216 @@
+// Assertions on the outstanding-request table
+module atl_ort_chk #(
+    parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
+    parameter int unsigned NUM_RELEASE = 5,
+    localparam int unsigned TAG_W = $clog2(NUM_TAGS),
+    localparam int unsigned TOKEN_W = TAG_W + 1,
+    localparam int unsigned GEN_W = atl_pkg::GEN_W
+) (
+    input logic                                                clk,
+    input logic                                                rst_n,
+    input atl_pkg::link_state_e [   NUM_TAGS-1:0]              link_q,
+    input logic                 [   NUM_TAGS-1:0][  GEN_W-1:0] gen_q,
+    input logic                 [   NUM_TAGS-1:0]              ret_busy_q,
+    input logic                                                free_valid,
+    input logic                 [      TAG_W-1:0]              free_tag,
+    input logic                 [      GEN_W-1:0]              free_gen,
+    input logic                                                alloc_valid,
+    input logic                 [      TAG_W-1:0]              alloc_tag,
+    input logic                 [      GEN_W-1:0]              alloc_gen,
+    input logic                                                tx_req_valid,
+    input logic                 [      TAG_W-1:0]              tx_req_tag,
+    input logic                                                tx_grant,
+    input logic                                                tx_discard,
+    input logic                                                ret_valid,
+    input logic                 [      TAG_W-1:0]              ret_tag,
+    input logic                 [NUM_RELEASE-1:0]              release_valid,
+    input logic                 [NUM_RELEASE-1:0][  TAG_W-1:0] release_tag,
+    input logic                                                push_valid,
+    input logic                                                push_ready,
+    input logic                 [            2:0]              cpl_valid,
+    input logic                 [            2:0][TOKEN_W-1:0] cpl_token,
+    input logic                                                evt_valid,
+    input logic                 [      TAG_W-1:0]              evt_tag,
+    input logic                 [      GEN_W-1:0]              evt_gen,
+    input atl_pkg::verdict_e                                   verdict,
+    input logic                 [   NUM_TAGS-1:0]              live,
+    input logic                 [   NUM_TAGS-1:0]              quarantined,
+    input logic                 [        TAG_W:0]              tags_quarantined
+);
+
+  import atl_pkg::*;
+
+  // Free-list shadow, covering the release set, the FIFO and the reset counter
+  logic [NUM_TAGS-1:0] in_list_q;
+  logic [NUM_TAGS-1:0] release_mask;
+
+  always_comb begin
+    release_mask = '0;
+    for (int port = 0; port < NUM_RELEASE; port++) begin
+      if (release_valid[port]) begin
+        release_mask |= NUM_TAGS'(1) << release_tag[port];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_list_q <= '1;
+    end else if (alloc_valid || (|release_valid)) begin
+      in_list_q <= (in_list_q | release_mask) & ~(alloc_valid ? NUM_TAGS'(1) << alloc_tag : '0);
+    end
+  end
+
+  for (genvar port = 0; port < NUM_RELEASE; port++) begin : g_release
+    a_release_once :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     release_valid[port] |-> !in_list_q[release_tag[port]])
+    else $error("tag %0d released while already free", release_tag[port]);
+
+    logic             released_q;
+    logic [TAG_W-1:0] released_tag_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        released_q <= 1'b0;
+      end else begin
+        released_q <= release_valid[port];
+      end
+      released_tag_q <= release_tag[port];
+    end
+
+    a_release_idle :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     released_q |->
+                     link_q[released_tag_q] == LINK_FREE && !ret_busy_q[released_tag_q]);
+
+    for (genvar other = port + 1; other < NUM_RELEASE; other++) begin : g_pair
+      a_release_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       release_valid[port] && release_valid[other] |->
+                       release_tag[port] != release_tag[other]);
+    end
+  end
+
+  a_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> push_ready);
+
+  // Allocation
+  a_free_head :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   free_valid |-> in_list_q[free_tag] && link_q[free_tag] == LINK_FREE &&
+                   !ret_busy_q[free_tag] && free_gen == gen_q[free_tag] + 1'b1);
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   alloc_valid |-> free_valid && alloc_tag == free_tag && alloc_gen == free_gen &&
+                   link_q[alloc_tag] == LINK_FREE && !ret_busy_q[alloc_tag]);
+
+  // Send and discard
+  a_grant_pending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tx_grant |-> link_q[tx_req_tag] == LINK_PENDING);
+
+  a_head_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   tx_req_valid |-> link_q[tx_req_tag] == LINK_PENDING ||
+                   link_q[tx_req_tag] == LINK_ABORTED_UNSENT);
+
+  a_head_answered :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_req_valid |-> tx_grant != tx_discard);
+
+  // Return done
+  a_return_busy :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> ret_busy_q[ret_tag]);
+
+  // A completion always comes with a state change of its tag
+  logic                 [2:0]            cpl_valid_q;
+  logic                 [2:0][TAG_W-1:0] cpl_tag_q;
+  atl_pkg::link_state_e [2:0]            cpl_state_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_valid_q <= '0;
+    end else begin
+      cpl_valid_q <= cpl_valid;
+    end
+    for (int source = 0; source < 3; source++) begin
+      cpl_tag_q[source]   <= cpl_token[source][TAG_W-1:0];
+      cpl_state_q[source] <= link_q[cpl_token[source][TAG_W-1:0]];
+    end
+  end
+
+  for (genvar source = 0; source < 3; source++) begin : g_cpl
+    a_cpl_link_tag :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     cpl_valid[source] |-> cpl_token[source] < TOKEN_W'(NUM_TAGS));
+
+    a_cpl_changed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     cpl_valid_q[source] |-> link_q[cpl_tag_q[source]] != cpl_state_q[source]);
+  end
+
+  a_cpl_lanes_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_valid[0] && cpl_valid[1] |-> cpl_token[0] != cpl_token[1]);
+
+  // Claims only on the current generation
+  a_claim_gen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   evt_valid && verdict == VERDICT_CLAIM |->
+                   gen_q[evt_tag] == evt_gen && link_q[evt_tag] == LINK_OUTSTANDING);
+
+  a_quarantine_count :
+  assert property (@(posedge clk) disable iff (!rst_n) tags_quarantined == ($bits(
+      tags_quarantined
+  ))'($countones(
+      quarantined
+  )));
+
+  // State encoding
+  for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_tag
+    a_state_legal :
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     link_q[tag] inside {LINK_FREE, LINK_PENDING, LINK_OUTSTANDING,
+                                         LINK_QUARANTINED, LINK_ABORTED_UNSENT});
+
+    a_vectors :
+    assert property (@(posedge clk) disable iff (!rst_n) !(live[tag] && quarantined[tag]));
+  end
+
+endmodule
+
+bind atl_ort atl_ort_chk #(
+    .NUM_TAGS(NUM_TAGS)
+) u_ort_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .link_q          (link_q),
+    .gen_q           (gen_q),
+    .ret_busy_q      (ret_busy_q),
+    .free_valid      (alloc.free_valid),
+    .free_tag        (alloc.free_tag),
+    .free_gen        (alloc.free_gen),
+    .alloc_valid     (alloc.valid),
+    .alloc_tag       (alloc.tag),
+    .alloc_gen       (alloc.gen),
+    .tx_req_valid    (tx.req_valid),
+    .tx_req_tag      (tx.req_tag),
+    .tx_grant        (tx.grant),
+    .tx_discard      (tx.discard),
+    .ret_valid       (ret.valid),
+    .ret_tag         (ret.tag),
+    .release_valid   (release_valid),
+    .release_tag     (release_tag),
+    .push_valid      (push_valid),
+    .push_ready      (push_ready),
+    .cpl_valid       ({cpl_head.valid, cpl_write.valid, cpl_read.valid}),
+    .cpl_token       ({cpl_head.token, cpl_write.token, cpl_read.token}),
+    .evt_valid       (rsp.evt_valid),
+    .evt_tag         (rsp.evt_tag),
+    .evt_gen         (rsp.evt_gen),
+    .verdict         (rsp.verdict),
+    .live            (tagstate.live),
+    .quarantined     (tagstate.quarantined),
+    .tags_quarantined(tags_quarantined)
+);

@@ -1,0 +1,72 @@
+// Assertions on the response matcher
+module atl_rsp_match_chk #(
+    parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
+    localparam int unsigned TAG_W = $clog2(NUM_TAGS),
+    localparam int unsigned TOKEN_W = TAG_W + 1
+) (
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            rx_ready,
+    input logic                            evt_valid,
+    input logic              [  TAG_W-1:0] evt_tag,
+    input atl_pkg::verdict_e               verdict,
+    input logic                            rob_valid,
+    input logic              [  TAG_W-1:0] rob_tag,
+    input logic                            cpl_valid,
+    input logic              [TOKEN_W-1:0] cpl_token
+);
+
+  // Claimed message still to complete
+  logic             claim;
+  logic             open_q;
+  logic [TAG_W-1:0] open_tag_q;
+
+  assign claim = evt_valid && (verdict == atl_pkg::VERDICT_CLAIM);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      open_q <= 1'b0;
+    end else if (claim || cpl_valid) begin
+      open_q <= claim;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (claim) begin
+      open_tag_q <= evt_tag;
+    end
+  end
+
+  a_ready_full_rate :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_ready);
+
+  a_rob_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   rob_valid |-> open_q && rob_tag == open_tag_q);
+
+  a_cpl_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   cpl_valid |-> open_q && cpl_token == TOKEN_W'(open_tag_q));
+
+  a_one_open :
+  assert property (@(posedge clk) disable iff (!rst_n) claim && open_q |-> cpl_valid);
+
+  c_back_to_back_claims :
+  cover property (@(posedge clk) disable iff (!rst_n) claim ##1 claim);
+
+endmodule
+
+bind atl_rsp_match atl_rsp_match_chk #(
+    .NUM_TAGS(NUM_TAGS)
+) u_rsp_match_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .rx_ready (rx.ready),
+    .evt_valid(rsp.evt_valid),
+    .evt_tag  (rsp.evt_tag),
+    .verdict  (rsp.verdict),
+    .rob_valid(rob_data.valid),
+    .rob_tag  (rob_data.tag),
+    .cpl_valid(cpl.valid),
+    .cpl_token(cpl.token)
+);

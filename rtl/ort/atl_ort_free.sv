@@ -1,0 +1,146 @@
+// Tag free list: release set, round-robin push into a RAM FIFO, and the
+// reset-time counter that hands out every tag once before the FIFO is used.
+// Several tags can become idle in one cycle, so releases first set a bit per
+// tag; one set bit per cycle is then pushed into the FIFO.
+module atl_ort_free #(
+    parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
+    parameter int unsigned NUM_RELEASE = 5,
+    localparam int unsigned TAG_W = $clog2(NUM_TAGS)
+) (
+    input  logic                              clk,
+    input  logic                              rst_n,
+    input  logic [NUM_RELEASE-1:0]            release_valid,
+    input  logic [NUM_RELEASE-1:0][TAG_W-1:0] release_tag,
+    output logic                              head_valid,
+    output logic [      TAG_W-1:0]            head_tag,
+    input  logic                              pop,
+    output logic                              release_busy,
+    output logic                              push_valid,
+    output logic                              push_ready,
+    output logic [      TAG_W-1:0]            push_tag,
+    output logic [        TAG_W:0]            free_count
+);
+
+  localparam int unsigned GROUP_TAGS = (NUM_TAGS < 32) ? NUM_TAGS : 32;
+  localparam int unsigned NUM_GROUPS = NUM_TAGS / GROUP_TAGS;
+  localparam int unsigned GROUP_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
+  localparam int unsigned SLOT_W = $clog2(GROUP_TAGS);
+  localparam int unsigned COUNT_W = TAG_W + 1;
+  localparam int unsigned FIFO_COUNT_W = $clog2(NUM_TAGS + 3);
+
+  function automatic logic [SLOT_W-1:0] first_slot(input logic [GROUP_TAGS-1:0] bits);
+    first_slot = '0;
+    for (int i = GROUP_TAGS - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        first_slot = SLOT_W'(i);
+      end
+    end
+  endfunction
+
+  function automatic logic [GROUP_W-1:0] first_group(input logic [NUM_GROUPS-1:0] bits);
+    first_group = '0;
+    for (int i = NUM_GROUPS - 1; i >= 0; i--) begin
+      if (bits[i]) begin
+        first_group = GROUP_W'(i);
+      end
+    end
+  endfunction
+
+  // Release set
+  logic [NUM_TAGS-1:0] pending_q;
+  logic [NUM_TAGS-1:0] pending_set;
+  logic [NUM_TAGS-1:0] pending_clear;
+  logic                pending_we;
+
+  always_comb begin
+    pending_set = '0;
+    for (int port = 0; port < NUM_RELEASE; port++) begin
+      if (release_valid[port]) begin
+        pending_set |= NUM_TAGS'(1) << release_tag[port];
+      end
+    end
+  end
+
+  // Round-robin pick, over groups of tags and first set bit inside the group
+  logic [NUM_GROUPS-1:0] group_any;
+  logic [NUM_GROUPS-1:0] group_upper;
+  logic [NUM_GROUPS-1:0] group_lower_mask;
+  logic [   GROUP_W-1:0] group_ptr_q;
+  logic [   GROUP_W-1:0] pick_group;
+  logic [    SLOT_W-1:0] pick_slot;
+  logic [GROUP_TAGS-1:0] group_bits;
+  logic                  fifo_in_ready;
+
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
+    assign group_any[group] = |pending_q[group*GROUP_TAGS+:GROUP_TAGS];
+  end
+
+  assign group_lower_mask = (NUM_GROUPS'(1) << group_ptr_q) - 1'b1;
+  assign group_upper      = group_any & ~group_lower_mask;
+
+  assign pick_group       = (|group_upper) ? first_group(group_upper) : first_group(group_any);
+  assign group_bits       = pending_q[pick_group*GROUP_TAGS+:GROUP_TAGS];
+  assign pick_slot        = first_slot(group_bits);
+
+  assign push_valid       = |group_any;
+  assign push_tag         = TAG_W'(pick_group) * TAG_W'(GROUP_TAGS) + TAG_W'(pick_slot);
+
+  assign pending_clear    = (push_valid && fifo_in_ready) ? (NUM_TAGS'(1) << push_tag) : '0;
+  assign pending_we       = (|pending_set) || push_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q   <= '0;
+      group_ptr_q <= '0;
+    end else begin
+      if (pending_we) begin
+        pending_q <= (pending_q & ~pending_clear) | pending_set;
+      end
+      if (push_valid && fifo_in_ready) begin
+        group_ptr_q <= (pick_group == GROUP_W'(NUM_GROUPS - 1)) ? '0 : pick_group + 1'b1;
+      end
+    end
+  end
+
+  assign release_busy = push_valid;
+  assign push_ready   = fifo_in_ready;
+
+  // Free FIFO behind the reset-time counter
+  logic [     COUNT_W-1:0] init_count_q;
+  logic                    init_active;
+  logic                    fifo_out_valid;
+  logic [       TAG_W-1:0] fifo_out_tag;
+  logic [FIFO_COUNT_W-1:0] fifo_count;
+
+  assign init_active = (init_count_q != COUNT_W'(NUM_TAGS));
+
+  atl_fifo_ram #(
+      .DEPTH(NUM_TAGS),
+      .WIDTH(TAG_W)
+  ) u_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (push_valid),
+      .in_ready (fifo_in_ready),
+      .in_data  (push_tag),
+      .out_valid(fifo_out_valid),
+      .out_ready(pop && !init_active),
+      .out_data (fifo_out_tag),
+      .count    (fifo_count)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      init_count_q <= '0;
+    end else if (pop && init_active) begin
+      init_count_q <= init_count_q + 1'b1;
+    end
+  end
+
+  assign head_valid = init_active || fifo_out_valid;
+  assign head_tag   = init_active ? init_count_q[TAG_W-1:0] : fifo_out_tag;
+
+  // Tags ready to hand out, for status only
+  assign free_count = (COUNT_W'(NUM_TAGS) - init_count_q) + COUNT_W'(fifo_count);
+
+endmodule
