@@ -1,0 +1,539 @@
+"""Unit tests of atl_link against a model of the link layer."""
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+HAS_COMPLETER = os.environ.get("HAS_COMPLETER", "1") == "1"
+
+MSG_RD_REQ, MSG_WR_REQ, MSG_DRAIN_MARKER = 0, 1, 2
+MSG_RD_RSP, MSG_WR_RSP, MSG_DRAIN_ANSWER = 4, 5, 6
+RX_DEPTH = (32, 64)
+FULL_BE = (1 << 64) - 1
+
+
+def make_hdr(mtype, tag=0, length=0, status=0, src=0, dst=0, addr=0):
+    return (addr << 64) | (status << 44) | (length << 42) | (dst << 30) | (src << 20) \
+        | (tag << 3) | mtype
+
+
+def hdr_type(hdr):
+    return hdr & 7
+
+
+def beats_of(hdr):
+    mtype, length, status = hdr & 7, (hdr >> 42) & 3, (hdr >> 44) & 3
+    if mtype == MSG_WR_REQ or (mtype == MSG_RD_RSP and status == 0):
+        return length + 1
+    return 1
+
+
+def message(mtype, tag, length=0, status=0):
+    """A message as a list of (hdr, data, be) beats."""
+    hdr = make_hdr(mtype, tag=tag, length=length, status=status, src=tag % 1024)
+    count = beats_of(hdr)
+    if mtype in (MSG_RD_REQ, MSG_DRAIN_MARKER):
+        return [(hdr, 0, 0)]
+    return [(hdr, random.getrandbits(512), random.getrandbits(64) if count == 1 else FULL_BE)
+            for _ in range(count)]
+
+
+IDLE_INPUTS = ("any_busy", "axi_activity", "ingress_busy", "rob_busy", "drain_busy",
+               "completer_busy")
+
+
+async def start(dut, idle_cycles=0):
+    cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
+    for name in ("lk_tx_credit_vc0", "lk_tx_credit_vc1", "lk_rx_d_valid", "lk_rx_h_valid",
+                 "lp_ack", "req_hdr_valid", "req_data_valid", "cpl_data_valid",
+                 "lk_rx_d_sop", "lk_rx_d_eop", "lk_rx_d_vc", "lk_rx_d_hdr", "lk_rx_d_data",
+                 "lk_rx_d_be", "lk_rx_h_hdr", "req_hdr_hdr", "req_data_sop", "req_data_eop",
+                 "req_data_beats_m1", "req_data_hdr", "req_data_data", "req_data_be",
+                 "cpl_data_sop", "cpl_data_eop", "cpl_data_beats_m1", "cpl_data_hdr",
+                 "cpl_data_data", "cpl_data_be", *IDLE_INPUTS):
+        getattr(dut, name).value = 0
+    dut.rsp_ready.value = 1
+    dut.inb_ready.value = 1
+    dut.idle_cycles.value = idle_cycles
+    dut.rst_n.value = 0
+    for _ in range(4):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert dut.tl_ready.value == 0, "tl_ready high in reset"
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+class LinkLayer:
+    """Credits of the link layer: what it owes the block on TX and may send on RX."""
+
+    def __init__(self, dut, tx_depth=(16, 16), drain_rate=0.7):
+        self.dut = dut
+        self.tx_depth = tx_depth
+        self.drain_rate = drain_rate
+        self.tx_owed = [0, 0]
+        self.tx_held = [0, 0]        # credits the block holds, by our count
+        self.tx_buffer = [0, 0]
+        self.rx_credit = [0, 0]      # beats we may still send
+        self.rx_total = [0, 0]
+        self.ready_seen = False
+        self.tx_messages = {"hdr": [], "data": []}
+        self.tx_partial = None
+        self.blocked_starts = 0
+        self.credit_errors = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            give = [0, 0]
+            if self.ready_seen:
+                for vc in range(2):
+                    give[vc] = min(2, self.tx_owed[vc], random.choice((0, 1, 2, 2)))
+                    self.tx_owed[vc] -= give[vc]
+                    self.tx_held[vc] += give[vc]
+            dut.lk_tx_credit_vc0.value = give[0]
+            dut.lk_tx_credit_vc1.value = give[1]
+            await ReadOnly()
+            ready = dut.tl_ready.value == 1
+            if ready and not self.ready_seen:
+                self.tx_owed = list(self.tx_depth)
+            self.ready_seen = ready
+            if not ready:
+                self.tx_owed, self.tx_held, self.tx_buffer = [0, 0], [0, 0], [0, 0]
+                self.rx_credit = [0, 0]
+                continue
+            for vc in range(2):
+                credit = int(getattr(dut, f"tl_rx_credit_vc{vc}").value)
+                self.rx_credit[vc] += credit
+                self.rx_total[vc] += credit
+            self.sample_tx()
+            for vc in range(2):
+                if self.tx_buffer[vc] and random.random() < self.drain_rate:
+                    self.tx_buffer[vc] -= 1
+                    self.tx_owed[vc] += 1
+
+    def take(self, vc, beats, what):
+        if self.tx_held[vc] < beats:
+            self.credit_errors.append(f"{what} on VC {vc} without credit")
+        self.tx_held[vc] -= beats
+
+    def sample_tx(self):
+        dut = self.dut
+        if dut.tl_tx_d_valid.value == 1:
+            vc = int(dut.tl_tx_d_vc.value)
+            beat = (int(dut.tl_tx_d_hdr.value), int(dut.tl_tx_d_data.value),
+                    int(dut.tl_tx_d_be.value))
+            if dut.tl_tx_d_sop.value == 1:
+                assert self.tx_partial is None, "data lane interleaved"
+                if dut.lp_block.value == 1:
+                    self.blocked_starts += 1
+                self.take(vc, beats_of(beat[0]), "data message")
+                self.tx_partial = (vc, [beat])
+            else:
+                assert self.tx_partial is not None, "data beat outside a message"
+                self.tx_partial[1].append(beat)
+            self.tx_buffer[vc] += 1
+            if dut.tl_tx_d_eop.value == 1:
+                self.tx_messages["data"].append(self.tx_partial)
+                self.tx_partial = None
+        if dut.tl_tx_h_valid.value == 1:
+            if dut.lp_block.value == 1:
+                self.blocked_starts += 1
+            self.take(0, 1, "header message")
+            self.tx_messages["hdr"].append(int(dut.tl_tx_h_hdr.value))
+            self.tx_buffer[0] += 1
+
+
+async def drive_source(dut, prefix, messages, rate=0.8, single=False):
+    """Drive a list of messages on a msg sink of the block, beat by beat."""
+    beats = []
+    for msg in messages:
+        for index, beat in enumerate(msg):
+            beats.append((index == 0, index == len(msg) - 1, len(msg) - 1, *beat))
+    valid = getattr(dut, f"{prefix}_valid")
+    ready = getattr(dut, f"{prefix}_ready")
+    position = 0
+    taken = False
+    while position < len(beats):
+        await RisingEdge(dut.clk)
+        if taken:
+            position += 1
+            if position == len(beats):
+                valid.value = 0
+                break
+        sop, eop, beats_m1, hdr, data, be = beats[position]
+        # A started message keeps its beats coming, as the request queue does
+        show = (not sop) or random.random() < rate
+        valid.value = int(show)
+        getattr(dut, f"{prefix}_hdr").value = hdr
+        if not single:
+            getattr(dut, f"{prefix}_sop").value = int(sop)
+            getattr(dut, f"{prefix}_eop").value = int(eop)
+            getattr(dut, f"{prefix}_beats_m1").value = beats_m1
+            getattr(dut, f"{prefix}_data").value = data
+            getattr(dut, f"{prefix}_be").value = be
+        await ReadOnly()
+        taken = show and ready.value == 1
+    valid.value = 0
+
+
+async def wait_cycles(dut, count):
+    for _ in range(count):
+        await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def test_credit_init_and_reset(dut):
+    """tl_ready rises after reset and each RX queue's depth is returned, two per cycle."""
+    await start(dut)
+    link = LinkLayer(dut)
+    await wait_cycles(dut, 60)
+    assert link.rx_total == list(RX_DEPTH), f"credits returned {link.rx_total}"
+
+    # Reset again in the middle of the credit return
+    dut.rst_n.value = 0
+    await wait_cycles(dut, 3)
+    await ReadOnly()
+    assert dut.tl_ready.value == 0
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    link.rx_total = [0, 0]
+    await wait_cycles(dut, 10)
+    dut.rst_n.value = 0
+    await wait_cycles(dut, 2)
+    dut.rst_n.value = 1
+    link.rx_total = [0, 0]
+    await wait_cycles(dut, 60)
+    assert link.rx_total == list(RX_DEPTH), f"credits after reset {link.rx_total}"
+
+
+@cocotb.test()
+async def test_tx_lanes(dut):
+    """Random traffic on the three TX sources against link-layer credits."""
+    await start(dut)
+    link = LinkLayer(dut, tx_depth=(12, 10), drain_rate=0.5)
+    headers = [make_hdr(random.choice((MSG_RD_REQ, MSG_DRAIN_MARKER)), tag=n, src=n)
+               for n in range(300)]
+    writes = [message(MSG_WR_REQ, n, random.randrange(4)) for n in range(120)]
+    responses = [message(random.choice((MSG_RD_RSP, MSG_WR_RSP, MSG_DRAIN_ANSWER)), n,
+                         random.randrange(4), random.choice((0, 0, 0, 1)))
+                 for n in range(120)] if HAS_COMPLETER else []
+    tasks = [cocotb.start_soon(drive_source(dut, "req_hdr", [[(h, 0, 0)] for h in headers],
+                                            single=True)),
+             cocotb.start_soon(drive_source(dut, "req_data", writes, rate=0.6))]
+    if HAS_COMPLETER:
+        tasks.append(cocotb.start_soon(drive_source(dut, "cpl_data", responses, rate=0.6)))
+    for task in tasks:
+        await task
+    await wait_cycles(dut, 40)
+    assert not link.credit_errors, link.credit_errors[:3]
+    assert link.tx_messages["hdr"] == headers, "header lane order or content"
+    sent_writes = [beats for vc, beats in link.tx_messages["data"] if vc == 0]
+    sent_responses = [beats for vc, beats in link.tx_messages["data"] if vc == 1]
+    assert sent_writes == writes, "write messages changed"
+    assert sent_responses == responses, "response messages changed"
+    assert link.blocked_starts == 0
+
+
+@cocotb.test()
+async def test_rx_queues(dut):
+    """Random RX traffic within credits; VC 1 to rsp, VC 0 merged to inb or dropped."""
+    await start(dut)
+    link = LinkLayer(dut)
+    vc1 = [message(random.choice((MSG_RD_RSP, MSG_WR_RSP, MSG_DRAIN_ANSWER)), n,
+                   random.randrange(4), random.choice((0, 0, 0, 2))) for n in range(150)]
+    vc0_data = [message(MSG_WR_REQ, n, random.randrange(4)) for n in range(100)]
+    vc0_hdr = [make_hdr(random.choice((MSG_RD_REQ, MSG_DRAIN_MARKER)), tag=500 + n)
+               for n in range(200)]
+    expected_vc0 = []
+    expected_vc1 = []
+    received = {"rsp": [], "inb": []}
+    dropped = [0]
+
+    async def sink(prefix):
+        valid, ready = getattr(dut, f"{prefix}_valid"), getattr(dut, f"{prefix}_ready")
+        while True:
+            await RisingEdge(dut.clk)
+            ready.value = int(random.random() < 0.7)
+            await ReadOnly()
+            if dut.inbound_dropped.value == 1 and prefix == "inb":
+                dropped[0] += 1
+            if valid.value == 1 and ready.value == 1:
+                sop = int(getattr(dut, f"{prefix}_sop").value)
+                entry = (sop, int(getattr(dut, f"{prefix}_eop").value),
+                         int(getattr(dut, f"{prefix}_hdr").value))
+                if entry[2] & 7 not in (MSG_RD_REQ, MSG_DRAIN_MARKER):
+                    entry += (int(getattr(dut, f"{prefix}_data").value),
+                              int(getattr(dut, f"{prefix}_be").value))
+                if sop:
+                    entry += (int(getattr(dut, f"{prefix}_beats_m1").value),)
+                received[prefix].append(entry)
+
+    cocotb.start_soon(sink("rsp"))
+    cocotb.start_soon(sink("inb"))
+
+    # Keep each VC's messages whole and in order, mixing the two VCs by message
+    order = []
+    queues = {0: [m for m in vc0_data], 1: [m for m in vc1]}
+    while queues[0] or queues[1]:
+        vc = random.choice([v for v in (0, 1) if queues[v]])
+        msg = queues[vc].pop(0)
+        for index, beat in enumerate(msg):
+            order.append((vc, index == 0, index == len(msg) - 1, *beat, len(msg) - 1))
+    hdr_queue = list(vc0_hdr)
+
+    while order or hdr_queue:
+        await RisingEdge(dut.clk)
+        dut.lk_rx_d_valid.value = 0
+        dut.lk_rx_h_valid.value = 0
+        if dut.tl_ready.value != 1:
+            continue
+        cycle_vc0 = []
+        if order and random.random() < 0.8:
+            vc, sop, eop, hdr, data, be, beats_m1 = order[0]
+            if link.rx_credit[vc] > 0:
+                order.pop(0)
+                link.rx_credit[vc] -= 1
+                dut.lk_rx_d_valid.value = 1
+                dut.lk_rx_d_vc.value = vc
+                dut.lk_rx_d_sop.value = int(sop)
+                dut.lk_rx_d_eop.value = int(eop)
+                dut.lk_rx_d_hdr.value = hdr
+                dut.lk_rx_d_data.value = data
+                dut.lk_rx_d_be.value = be
+                entry = (int(sop), int(eop), hdr, data, be) + ((beats_m1,) if sop else ())
+                (expected_vc1 if vc else cycle_vc0).append(entry)
+        if hdr_queue and random.random() < 0.5 and link.rx_credit[0] > 0:
+            hdr = hdr_queue.pop(0)
+            link.rx_credit[0] -= 1
+            dut.lk_rx_h_valid.value = 1
+            dut.lk_rx_h_hdr.value = hdr
+            cycle_vc0.append((1, 1, hdr, 0))
+        expected_vc0.extend(cycle_vc0)
+    await RisingEdge(dut.clk)
+    dut.lk_rx_d_valid.value = 0
+    dut.lk_rx_h_valid.value = 0
+    await wait_cycles(dut, 200)
+
+    assert received["rsp"] == expected_vc1, "VC 1 stream differs"
+    if HAS_COMPLETER:
+        assert received["inb"] == expected_vc0, "VC 0 stream differs"
+    else:
+        assert received["inb"] == []
+        assert dropped[0] == len(vc0_data) + len(vc0_hdr), f"dropped {dropped[0]}"
+    total_beats = sum(len(m) for m in vc1), sum(len(m) for m in vc0_data) + len(vc0_hdr)
+    assert link.rx_total[1] == RX_DEPTH[1] + total_beats[0]
+    assert link.rx_total[0] == RX_DEPTH[0] + total_beats[1]
+
+
+class AckModel:
+    """Link layer side of the low-power handshake."""
+
+    def __init__(self, dut, enter_delay=3, exit_delay=2):
+        self.dut = dut
+        self.enter_delay = enter_delay
+        self.exit_delay = exit_delay
+        self.leave_now = False
+        self.errors = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        dut = self.dut
+        count = 0
+        ack = 0
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            req = int(dut.lp_req.value)
+            await RisingEdge(dut.clk)
+            if ack == 0:
+                count = count + 1 if req else 0
+                if req and count >= self.enter_delay and not self.leave_now:
+                    ack = 1
+                    count = 0
+            else:
+                count = count + 1 if (not req or self.leave_now) else 0
+                if count >= self.exit_delay:
+                    ack = 0
+                    count = 0
+                    self.leave_now = False
+            dut.lp_ack.value = ack
+
+
+async def watch_power(dut, log):
+    prev_req = 0
+    prev_ack = 0
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        req, ack, block = int(dut.lp_req.value), int(dut.lp_ack.value), int(dut.lp_block.value)
+        if prev_req and not req and not prev_ack and not ack:
+            log.append("cancel")
+        if (req or ack) and not block:
+            log.append("unblocked in handshake")
+        if req and not prev_req:
+            log.append("rise")
+        prev_req, prev_ack = req, ack
+
+
+@cocotb.test()
+async def test_low_power_entry(dut):
+    """lp_req after idle_cycles quiet cycles, held off by every busy input."""
+    idle = 25
+    await start(dut, idle_cycles=idle)
+    LinkLayer(dut)
+    AckModel(dut)
+    last_busy = 0
+    cycle = 0
+    rise = None
+    # Each busy input in turn keeps the port awake for a while
+    for name in IDLE_INPUTS:
+        getattr(dut, name).value = 1
+        for _ in range(40):
+            await RisingEdge(dut.clk)
+            cycle += 1
+            await ReadOnly()
+            assert dut.lp_req.value == 0, f"lp_req with {name} high"
+        await RisingEdge(dut.clk)
+        cycle += 1
+        getattr(dut, name).value = 0
+        last_busy = cycle
+    while rise is None:
+        await RisingEdge(dut.clk)
+        cycle += 1
+        await ReadOnly()
+        if dut.lp_req.value == 1:
+            rise = cycle
+    assert rise - last_busy >= idle, f"lp_req {rise - last_busy} cycles after busy"
+    assert rise - last_busy <= idle + 2, f"lp_req late: {rise - last_busy}"
+    for _ in range(10):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert dut.lp_ack.value == 1 and dut.lp_req.value == 1 and dut.lp_block.value == 1
+
+    # A request from AXI wakes the port, and lp_block holds until lp_ack falls
+    await RisingEdge(dut.clk)
+    dut.axi_activity.value = 1
+    await RisingEdge(dut.clk)
+    dut.axi_activity.value = 0
+    saw_req_low_ack_high = False
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if dut.lp_req.value == 0 and dut.lp_ack.value == 1:
+            saw_req_low_ack_high = True
+            assert dut.lp_block.value == 1
+        if dut.lp_ack.value == 0 and dut.lp_req.value == 0:
+            break
+    assert saw_req_low_ack_high
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert dut.lp_block.value == 0
+
+
+@cocotb.test()
+async def test_low_power_wake_every_cycle(dut):
+    """An inbound request in each cycle of entry and exit is still delivered."""
+    idle = 8
+    await start(dut, idle_cycles=idle)
+    link = LinkLayer(dut)
+    AckModel(dut, enter_delay=3, exit_delay=3)
+    log = []
+    cocotb.start_soon(watch_power(dut, log))
+    delivered = []
+
+    async def sink():
+        while True:
+            await RisingEdge(dut.clk)
+            dut.inb_ready.value = 1
+            await ReadOnly()
+            if dut.inb_valid.value == 1:
+                delivered.append(int(dut.inb_hdr.value))
+
+    cocotb.start_soon(sink())
+    for offset in range(0, 16):
+        # Wait for lp_req
+        while dut.lp_req.value != 1:
+            await RisingEdge(dut.clk)
+        for _ in range(offset):
+            await RisingEdge(dut.clk)
+        hdr = make_hdr(MSG_RD_REQ, tag=offset, src=offset)
+        while link.rx_credit[0] == 0:
+            await RisingEdge(dut.clk)
+        link.rx_credit[0] -= 1
+        dut.lk_rx_h_valid.value = 1
+        dut.lk_rx_h_hdr.value = hdr
+        await RisingEdge(dut.clk)
+        dut.lk_rx_h_valid.value = 0
+        for _ in range(60):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            if dut.lp_req.value == 0 and dut.lp_ack.value == 0 and dut.lp_block.value == 0:
+                break
+        else:
+            assert False, f"port stuck in low power after a request at offset {offset}"
+        if HAS_COMPLETER:
+            for _ in range(20):
+                await RisingEdge(dut.clk)
+                if hdr in delivered:
+                    break
+            assert hdr in delivered, f"request at offset {offset} not delivered"
+    assert "unblocked in handshake" not in log
+    assert log.count("rise") >= 16
+
+
+@cocotb.test()
+async def test_low_power_link_leaves(dut):
+    """The link layer drops lp_ack on its own; a TX message waits for the exit."""
+    idle = 6
+    await start(dut, idle_cycles=idle)
+    link = LinkLayer(dut)
+    acks = AckModel(dut)
+    while dut.lp_ack.value != 1:
+        await RisingEdge(dut.clk)
+    await wait_cycles(dut, 5)
+    acks.leave_now = True
+    falls = None
+    for cycle in range(20):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if dut.lp_req.value == 0 and falls is None:
+            falls = cycle
+            assert dut.lp_ack.value == 0, "lp_req fell before the link left"
+    assert falls is not None, "lp_req stayed high after the link left"
+
+    # A header message offered during the next entry goes out only after the exit
+    while dut.lp_req.value != 1:
+        await RisingEdge(dut.clk)
+    hdr = make_hdr(MSG_RD_REQ, tag=77)
+    await drive_source(dut, "req_hdr", [[(hdr, 0, 0)]], rate=1.0, single=True)
+    await wait_cycles(dut, 30)
+    assert link.tx_messages["hdr"] == [hdr]
+    assert link.blocked_starts == 0
+
+
+@cocotb.test()
+async def test_low_power_cancel(dut):
+    """Activity before lp_ack withdraws lp_req with lp_ack still low."""
+    await start(dut, idle_cycles=5)
+    LinkLayer(dut)
+    AckModel(dut, enter_delay=8)
+    log = []
+    cocotb.start_soon(watch_power(dut, log))
+    while dut.lp_req.value != 1:
+        await RisingEdge(dut.clk)
+    await wait_cycles(dut, 2)
+    dut.completer_busy.value = 1
+    await wait_cycles(dut, 4)
+    await ReadOnly()
+    assert dut.lp_req.value == 0 and dut.lp_ack.value == 0
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert dut.lp_block.value == 0
+    await RisingEdge(dut.clk)
+    dut.completer_busy.value = 0
+    assert "cancel" in log

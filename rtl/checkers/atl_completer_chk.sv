@@ -1,0 +1,183 @@
+// Bound checker of atl_completer: AXI master handshakes, one response per
+// request, and drain answers only after the responses they wait for
+module atl_completer_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         lp_block,
+    input logic         inb_valid,
+    input logic         inb_ready,
+    input logic         inb_sop,
+    input logic [127:0] inb_hdr,
+    input logic         cpl_valid,
+    input logic         cpl_ready,
+    input logic         cpl_sop,
+    input logic [127:0] cpl_hdr,
+    input logic         arvalid,
+    input logic         arready,
+    input logic [ 85:0] ar_payload,
+    input logic         awvalid,
+    input logic         awready,
+    input logic [ 85:0] aw_payload,
+    input logic         wvalid,
+    input logic         wready,
+    input logic [576:0] w_payload
+);
+
+  import atl_pkg::*;
+
+  localparam int unsigned KEY_W = NODE_W + 9;
+  localparam int unsigned MAX_OPEN = 16;
+
+  // Only the fields that identify requests and markers are checked
+  /* verilator lint_off UNUSEDSIGNAL */
+  atl_hdr_t in_hdr;
+  atl_hdr_t out_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     req_in;
+  logic     marker_in;
+  logic     rsp_out;
+  logic     answer_out;
+
+  assign in_hdr = atl_hdr_t'(inb_hdr);
+  assign out_hdr = atl_hdr_t'(cpl_hdr);
+  assign req_in     = inb_valid && inb_ready && inb_sop &&
+      ((in_hdr.mtype == MSG_RD_REQ) || (in_hdr.mtype == MSG_WR_REQ));
+  assign marker_in = inb_valid && inb_ready && inb_sop && (in_hdr.mtype == MSG_DRAIN_MARKER);
+  assign rsp_out    = cpl_valid && cpl_ready && cpl_sop &&
+      ((out_hdr.mtype == MSG_RD_RSP) || (out_hdr.mtype == MSG_WR_RSP));
+  assign answer_out = cpl_valid && cpl_ready && cpl_sop && (out_hdr.mtype == MSG_DRAIN_ANSWER);
+
+  // Requests owed a response, keyed by source and tag
+  bit                         owed            [ 1<<KEY_W];
+  int unsigned                arrival         [ 1<<KEY_W];
+  int unsigned                owed_count      [1<<NODE_W];
+  int unsigned                sequence_number;
+
+  // Open markers
+  bit                         open_valid      [ MAX_OPEN];
+  logic        [  NODE_W-1:0] open_src        [ MAX_OPEN];
+  logic        [MARKER_W-1:0] open_marker     [ MAX_OPEN];
+  int unsigned                open_arrival    [ MAX_OPEN];
+  int unsigned                open_remaining  [ MAX_OPEN];
+
+  logic        [   KEY_W-1:0] out_key;
+  logic        [   KEY_W-1:0] in_key;
+
+  assign out_key = {out_hdr.dst, out_hdr.tag};
+  assign in_key  = {in_hdr.src, in_hdr.tag};
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int k = 0; k < (1 << KEY_W); k++) owed[k] <= 1'b0;
+      sequence_number <= 0;
+      for (int n = 0; n < (1 << NODE_W); n++) owed_count[n] <= 0;
+      for (int m = 0; m < MAX_OPEN; m++) open_valid[m] <= 1'b0;
+    end else begin : model
+      int unsigned src_owed;
+      bit found;
+      src_owed = owed_count[in_hdr.src];
+      found    = 1'b0;
+
+      if (rsp_out) begin
+        a_answered_once :
+        assert (owed[out_key])
+        else $error("response to src %0d tag %0d that is not owed", out_hdr.dst, out_hdr.tag);
+        owed[out_key] <= 1'b0;
+        owed_count[out_hdr.dst] <= owed_count[out_hdr.dst] - 1;
+        if (out_hdr.dst == in_hdr.src) src_owed = src_owed - 1;
+        for (int m = 0; m < MAX_OPEN; m++) begin
+          if (open_valid[m] && (open_src[m] == out_hdr.dst) &&
+              (arrival[out_key] < open_arrival[m])) begin
+            open_remaining[m] <= open_remaining[m] - 1;
+          end
+        end
+      end
+
+      if (req_in) begin
+        a_one_request_per_tag :
+        assert (!owed[in_key] || (rsp_out && out_key == in_key))
+        else $error("request from src %0d tag %0d while one is owed", in_hdr.src, in_hdr.tag);
+        owed[in_key] <= 1'b1;
+        arrival[in_key] <= sequence_number;
+        owed_count[in_hdr.src] <= src_owed + 1;
+      end
+
+      if (marker_in) begin
+        for (int m = 0; m < MAX_OPEN; m++) begin
+          if (!open_valid[m] && !found) begin
+            found = 1'b1;
+            open_valid[m]     <= 1'b1;
+            open_src[m]       <= in_hdr.src;
+            open_marker[m]    <= in_hdr.marker;
+            open_arrival[m]   <= sequence_number;
+            open_remaining[m] <= src_owed;
+          end
+        end
+      end
+
+      if (answer_out) begin
+        found = 1'b0;
+        for (int m = 0; m < MAX_OPEN; m++) begin
+          if (open_valid[m] && !found && (open_src[m] == out_hdr.dst) &&
+              (open_marker[m] == out_hdr.marker)) begin
+            found = 1'b1;
+            a_answer_after_responses :
+            assert (open_remaining[m] == 0)
+            else
+              $error(
+                  "drain answer to %0d with %0d responses still owed",
+                  out_hdr.dst,
+                  open_remaining[m]
+              );
+            open_valid[m] <= 1'b0;
+          end
+        end
+        a_answer_has_marker :
+        assert (found)
+        else $error("drain answer to %0d without a marker", out_hdr.dst);
+      end
+
+      if (req_in || marker_in) sequence_number <= sequence_number + 1;
+    end
+  end
+
+  // AXI master handshakes
+  a_ar_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+      ar_payload
+  ));
+  a_aw_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+      aw_payload
+  ));
+  a_w_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+      w_payload
+  ));
+  a_no_start_while_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n) lp_block |-> !(req_in || marker_in));
+
+endmodule
+
+bind atl_completer atl_completer_chk u_completer_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .lp_block  (pwr.lp_block),
+    .inb_valid (inb.valid),
+    .inb_ready (inb.ready),
+    .inb_sop   (inb.sop),
+    .inb_hdr   (inb.hdr),
+    .cpl_valid (cpl_data.valid),
+    .cpl_ready (cpl_data.ready),
+    .cpl_sop   (cpl_data.sop),
+    .cpl_hdr   (cpl_data.hdr),
+    .arvalid   (m_axi.arvalid),
+    .arready   (m_axi.arready),
+    .ar_payload({m_axi.arid, m_axi.araddr, m_axi.arlen, m_axi.arprot, m_axi.arsize}),
+    .awvalid   (m_axi.awvalid),
+    .awready   (m_axi.awready),
+    .aw_payload({m_axi.awid, m_axi.awaddr, m_axi.awlen, m_axi.awprot, m_axi.awsize}),
+    .wvalid    (m_axi.wvalid),
+    .wready    (m_axi.wready),
+    .w_payload ({m_axi.wdata, m_axi.wstrb, m_axi.wlast})
+);

@@ -1,0 +1,157 @@
+// Bound checker of atl_link: credits, lanes, RX depth and the low-power handshake
+module atl_link_chk #(
+    parameter int unsigned RX_DEPTH_VC0 = 32,
+    parameter int unsigned RX_DEPTH_VC1 = 64
+) (
+    input logic         clk,
+    input logic         rst_n,
+    input logic         tl_tx_d_valid,
+    input logic         tl_tx_d_sop,
+    input logic         tl_tx_d_eop,
+    input logic         tl_tx_d_vc,
+    input logic [127:0] tl_tx_d_hdr,
+    input logic         tl_tx_h_valid,
+    input logic [  1:0] lk_tx_credit_vc0,
+    input logic [  1:0] lk_tx_credit_vc1,
+    input logic         lk_rx_d_valid,
+    input logic         lk_rx_d_vc,
+    input logic         lk_rx_h_valid,
+    input logic [  1:0] tl_rx_credit_vc0,
+    input logic [  1:0] tl_rx_credit_vc1,
+    input logic         tl_ready,
+    input logic         lp_req,
+    input logic         lp_ack,
+    input logic         lp_block,
+    input logic [ 15:0] rx_count_vc0,
+    input logic [ 15:0] rx_count_vc1
+);
+
+  import atl_pkg::*;
+
+  function automatic int beats_of(logic [127:0] bits);
+    // Only type, status and length decide the beats
+    /* verilator lint_off UNUSEDSIGNAL */
+    atl_hdr_t hdr;
+    /* verilator lint_on UNUSEDSIGNAL */
+    hdr = atl_hdr_t'(bits);
+    if (hdr.mtype == MSG_WR_REQ) return int'(hdr.len) + 1;
+    if ((hdr.mtype == MSG_RD_RSP) && (hdr.status == RSP_OKAY)) return int'(hdr.len) + 1;
+    return 1;
+  endfunction
+
+  // Shadow of the credits each side holds
+  int   tx_credit   [2];
+  int   rx_credit   [2];
+  logic d_in_message;
+  int   d_sop_beats;
+
+  assign d_sop_beats = (tl_tx_d_valid && tl_tx_d_sop) ? beats_of(tl_tx_d_hdr) : 0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !tl_ready) begin
+      tx_credit[0] <= 0;
+      tx_credit[1] <= 0;
+      rx_credit[0] <= 0;
+      rx_credit[1] <= 0;
+    end else begin
+      tx_credit[0] <= tx_credit[0] + int'(lk_tx_credit_vc0) -
+          ((tl_tx_d_valid && tl_tx_d_vc == 1'b0) ? 1 : 0) - (tl_tx_h_valid ? 1 : 0);
+      tx_credit[1] <= tx_credit[1] + int'(lk_tx_credit_vc1) -
+          ((tl_tx_d_valid && tl_tx_d_vc == 1'b1) ? 1 : 0);
+      rx_credit[0] <= rx_credit[0] + int'(tl_rx_credit_vc0) -
+          ((lk_rx_d_valid && lk_rx_d_vc == 1'b0) ? 1 : 0) - (lk_rx_h_valid ? 1 : 0);
+      rx_credit[1] <= rx_credit[1] + int'(tl_rx_credit_vc1) -
+          ((lk_rx_d_valid && lk_rx_d_vc == 1'b1) ? 1 : 0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d_in_message <= 1'b0;
+    end else if (tl_tx_d_valid) begin
+      d_in_message <= !tl_tx_d_eop;
+    end
+  end
+
+  // Credits
+  a_tx_vc0_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tl_tx_d_valid || tl_tx_h_valid) |->
+      (tx_credit[0] >= ((tl_tx_d_vc == 1'b0) ? d_sop_beats : 0) + (tl_tx_h_valid ? 1 : 0)));
+  a_tx_vc1_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (tl_tx_d_valid && tl_tx_d_vc == 1'b1) |-> (tx_credit[1] >= d_sop_beats));
+  a_tx_credit_positive :
+  assert property (@(posedge clk) disable iff (!rst_n) (tx_credit[0] >= 0) && (tx_credit[1] >= 0));
+  a_rx_sent_within_credit :
+  assert property (@(posedge clk) disable iff (!rst_n) (rx_credit[0] >= 0) && (rx_credit[1] >= 0));
+
+  // Lanes
+  a_data_lane_continues :
+  assert property (@(posedge clk) disable iff (!rst_n) tl_tx_d_valid && d_in_message |-> !tl_tx_d_sop);
+  a_data_lane_no_interleave :
+  assert property (@(posedge clk) disable iff (!rst_n) tl_tx_d_valid && !d_in_message |-> tl_tx_d_sop);
+
+  // RX queues
+  a_rx_vc0_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_count_vc0 <= 16'(RX_DEPTH_VC0));
+  a_rx_vc1_depth :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_count_vc1 <= 16'(RX_DEPTH_VC1));
+
+  // Ready and reset
+  a_not_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !tl_ready);
+  a_no_credit_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tl_ready |-> (tl_rx_credit_vc0 == '0) && (tl_rx_credit_vc1 == '0));
+  a_nothing_sent_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !tl_ready |-> !tl_tx_d_valid && !tl_tx_h_valid);
+
+  // Low-power handshake
+  a_req_rises_with_ack_low :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lp_req) |-> !lp_ack);
+  a_block_while_req :
+  assert property (@(posedge clk) disable iff (!rst_n) lp_req |-> lp_block);
+  a_block_until_ack_low :
+  assert property (@(posedge clk) disable iff (!rst_n) lp_ack |-> lp_block);
+  a_block_falls_after_ack :
+  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+      lp_block
+  ) |-> !$past(
+      lp_ack
+  ) && !lp_req);
+  a_nothing_starts_while_blocked :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      lp_block
+  ) |-> !tl_tx_h_valid && !(tl_tx_d_valid && tl_tx_d_sop));
+  a_link_acks_only_on_req :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lp_ack) |-> $past(lp_req));
+
+endmodule
+
+bind atl_link atl_link_chk #(
+    .RX_DEPTH_VC0(RX_DEPTH_VC0),
+    .RX_DEPTH_VC1(RX_DEPTH_VC1)
+) u_link_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .tl_tx_d_valid   (tl_tx_d_valid),
+    .tl_tx_d_sop     (tl_tx_d_sop),
+    .tl_tx_d_eop     (tl_tx_d_eop),
+    .tl_tx_d_vc      (tl_tx_d_vc),
+    .tl_tx_d_hdr     (tl_tx_d_hdr),
+    .tl_tx_h_valid   (tl_tx_h_valid),
+    .lk_tx_credit_vc0(lk_tx_credit_vc0),
+    .lk_tx_credit_vc1(lk_tx_credit_vc1),
+    .lk_rx_d_valid   (lk_rx_d_valid),
+    .lk_rx_d_vc      (lk_rx_d_vc),
+    .lk_rx_h_valid   (lk_rx_h_valid),
+    .tl_rx_credit_vc0(tl_rx_credit_vc0),
+    .tl_rx_credit_vc1(tl_rx_credit_vc1),
+    .tl_ready        (tl_ready),
+    .lp_req          (lp_req),
+    .lp_ack          (lp_ack),
+    .lp_block        (lp_block),
+    .rx_count_vc0    (16'(u_rx.count_vc0)),
+    .rx_count_vc1    (16'(u_rx.count_vc1))
+);

@@ -1,0 +1,621 @@
+// Completer of the bridge build: serves inbound requests from local memory.
+// Each request takes a slot, goes out on the AXI4 master, and joins its ID's
+// read or write list until local memory answers. Read bursts are gathered in
+// data chunks and sent as one response message. A local timeout answers a slot
+// with an error and leaves it in its list until the late response is dropped.
+module atl_completer #(
+    parameter  int unsigned NUM_SLOTS   = atl_pkg::NUM_CPL_SLOTS,
+    parameter  int unsigned NUM_CHUNKS  = 16,
+    parameter  int unsigned NUM_MARKERS = 4,
+    parameter  int unsigned ID_W        = atl_pkg::AXI_ID_W,
+    parameter  int unsigned DATA_W      = atl_pkg::DATA_W,
+    localparam int unsigned STRB_W      = DATA_W / 8,
+    localparam int unsigned SLOT_W      = $clog2(NUM_SLOTS),
+    localparam int unsigned CHUNK_W     = $clog2(NUM_CHUNKS)
+) (
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    // Only the local base and epoch length are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  atl_pkg::atl_cfg_t                         cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                [atl_pkg::NODE_W-1:0] src_node,
+           atl_tick_if.client                         tick,
+           atl_msg_if.sink                            inb,
+           atl_msg_if.source                          cpl_data,
+           atl_axi_if.master                          m_axi,
+           atl_pwr_if.completer                       pwr,
+    output atl_pkg::atl_evt_t                         evt
+);
+
+  import atl_pkg::*;
+
+  localparam logic [2:0] AXI_SIZE_64B = 3'd6;
+  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
+
+  typedef struct packed {
+    logic [ID_W-1:0]       id;
+    logic [AXI_ADDR_W-1:0] addr;
+    logic [LEN_W-1:0]      len;
+    logic [2:0]            prot;
+  } addr_t;
+
+  typedef struct packed {
+    logic [DATA_W-1:0] data;
+    logic [STRB_W-1:0] strb;
+    logic              last;
+  } wbeat_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0]  slot;
+    logic [CHUNK_W-1:0] chunk;
+    rsp_status_e        status;
+    logic [LEN_W-1:0]   beats_m1;
+  } rd_done_t;
+
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    rsp_status_e       status;
+  } wr_done_t;
+
+  typedef struct packed {
+    logic                 write;
+    logic [NODE_W-1:0]    src;
+    logic [LEN_W-1:0]     len;
+    logic [CLASS_W-1:0]   tclass;
+    logic [SESSION_W-1:0] session;
+    logic [GEN_W-1:0]     gen;
+    logic [8:0]           tag;
+  } ctx_t;
+
+  function automatic rsp_status_e status_of(logic [1:0] resp);
+    rsp_status_e status;
+    unique case (resp)
+      AXI_SLVERR: status = RSP_SLVERR;
+      AXI_DECERR: status = RSP_DECERR;
+      default:    status = RSP_OKAY;
+    endcase
+    return status;
+  endfunction
+
+  // Slot state
+  logic        [NUM_SLOTS-1:0] busy;
+  logic        [NUM_SLOTS-1:0] queued;
+  logic        [NUM_SLOTS-1:0] sent;
+  logic        [NUM_SLOTS-1:0] mem_done;
+  logic        [NUM_SLOTS-1:0] timed_out;
+  logic        [NUM_SLOTS-1:0] has_chunk;
+  logic        [  CHUNK_W-1:0] slot_chunk [NUM_SLOTS];
+  logic        [    LEN_W-1:0] slot_beat  [NUM_SLOTS];
+  rsp_status_e                 slot_status[NUM_SLOTS];
+
+  // Free slot, lowest index first
+  logic        [   SLOT_W-1:0] free_slot;
+  logic                        free_found;
+
+  always_comb begin
+    free_slot  = '0;
+    free_found = 1'b0;
+    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
+      if (!busy[s]) begin
+        free_slot  = SLOT_W'(s);
+        free_found = 1'b1;
+      end
+    end
+  end
+
+  // Inbound requests
+  logic      ar_room;
+  logic      aw_room;
+  logic      w_room;
+  logic      marker_room;
+  logic      in_write;
+  logic      in_accept;
+  logic      in_start;
+  logic      in_read;
+  logic      in_wrreq;
+  logic      in_marker;
+  logic      alloc;
+  logic      w_push;
+  msg_type_e in_type;
+
+  assign in_type = inb.hdr.mtype;
+
+  always_comb begin
+    inb.ready = 1'b1;
+    if (inb.sop) begin
+      unique case (in_type)
+        MSG_RD_REQ:       inb.ready = !pwr.lp_block && free_found && ar_room;
+        MSG_WR_REQ:       inb.ready = !pwr.lp_block && free_found && aw_room && w_room;
+        MSG_DRAIN_MARKER: inb.ready = !pwr.lp_block && marker_room;
+        default:          inb.ready = 1'b1;
+      endcase
+    end else if (in_write) begin
+      inb.ready = w_room;
+    end
+  end
+
+  assign in_accept = inb.valid & inb.ready;
+  assign in_start  = in_accept & inb.sop;
+  assign in_read   = in_start && (in_type == MSG_RD_REQ);
+  assign in_wrreq  = in_start && (in_type == MSG_WR_REQ);
+  assign in_marker = in_start && (in_type == MSG_DRAIN_MARKER);
+  assign alloc     = in_read | in_wrreq;
+  assign w_push    = in_wrreq | (in_accept & ~inb.sop & in_write);
+
+  // A header-only request can sit between the beats of a write, because the
+  // two lanes merge in arrival order, so only data beats continue a write.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      in_write <= 1'b0;
+    end else if (in_wrreq) begin
+      in_write <= !inb.eop;
+    end else if (in_accept && !inb.sop && inb.eop && in_write) begin
+      in_write <= 1'b0;
+    end
+  end
+
+  // Address and data queues to the master
+  addr_t  in_addr;
+  addr_t  ar_head;
+  addr_t  aw_head;
+  wbeat_t w_in;
+  wbeat_t w_head;
+
+  assign in_addr = '{
+          id: inb.hdr.src[ID_W-1:0],
+          addr: cfg.local_base + inb.hdr.addr,
+          len: inb.hdr.len,
+          prot: inb.hdr.prot
+      };
+  assign w_in = '{data: inb.data, strb: inb.be, last: inb.eop};
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Queue occupancies are not needed
+  atl_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(addr_t))
+  ) u_ar (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_read),
+      .in_ready (ar_room),
+      .in_data  (in_addr),
+      .out_valid(m_axi.arvalid),
+      .out_ready(m_axi.arready),
+      .out_data (ar_head),
+      .count    ()
+  );
+
+  atl_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(addr_t))
+  ) u_aw (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_wrreq),
+      .in_ready (aw_room),
+      .in_data  (in_addr),
+      .out_valid(m_axi.awvalid),
+      .out_ready(m_axi.awready),
+      .out_data (aw_head),
+      .count    ()
+  );
+
+  atl_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(wbeat_t))
+  ) u_w (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (w_push),
+      .in_ready (w_room),
+      .in_data  (w_in),
+      .out_valid(m_axi.wvalid),
+      .out_ready(m_axi.wready),
+      .out_data (w_head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  assign m_axi.arid    = ar_head.id;
+  assign m_axi.araddr  = ar_head.addr;
+  assign m_axi.arlen   = 8'(ar_head.len);
+  assign m_axi.arsize  = AXI_SIZE_64B;
+  assign m_axi.arburst = AXI_BURST_INCR;
+  assign m_axi.arlock  = 1'b0;
+  assign m_axi.arcache = 4'd0;
+  assign m_axi.arprot  = ar_head.prot;
+  assign m_axi.awid    = aw_head.id;
+  assign m_axi.awaddr  = aw_head.addr;
+  assign m_axi.awlen   = 8'(aw_head.len);
+  assign m_axi.awsize  = AXI_SIZE_64B;
+  assign m_axi.awburst = AXI_BURST_INCR;
+  assign m_axi.awlock  = 1'b0;
+  assign m_axi.awcache = 4'd0;
+  assign m_axi.awprot  = aw_head.prot;
+  assign m_axi.wdata   = w_head.data;
+  assign m_axi.wstrb   = w_head.strb;
+  assign m_axi.wlast   = w_head.last;
+
+  // Request context
+  ctx_t              ctx_in;
+  logic              ctx_rd_en;
+  logic [SLOT_W-1:0] ctx_rd_addr;
+  logic [      31:0] ctx_rd_data;
+
+  assign ctx_in = '{
+          write: in_wrreq,
+          src: inb.hdr.src,
+          len: inb.hdr.len,
+          tclass: inb.hdr.tclass,
+          session: inb.hdr.session,
+          gen: inb.hdr.gen,
+          tag: inb.hdr.tag
+      };
+
+  atl_ram_1r1w #(
+      .WORDS(NUM_SLOTS),
+      .WIDTH(32)
+  ) u_ctx (
+      .clk    (clk),
+      .rd_en  (ctx_rd_en),
+      .rd_addr(ctx_rd_addr),
+      .rd_data(ctx_rd_data),
+      .wr_en  (alloc),
+      .wr_addr(free_slot),
+      .wr_data(ctx_in),
+      .wr_mask('1)
+  );
+
+  // Slot lists per ID
+  logic [SLOT_W-1:0] rd_slot;
+  logic [SLOT_W-1:0] wr_slot;
+  logic              r_accept;
+  logic              r_last;
+  logic              b_accept;
+
+  atl_completer_lists #(
+      .NUM_SLOTS(NUM_SLOTS),
+      .ID_W     (ID_W)
+  ) u_lists (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .append_valid(alloc),
+      .append_write(in_wrreq),
+      .append_id   (in_addr.id),
+      .append_slot (free_slot),
+      .rd_id       (m_axi.rid),
+      .rd_pop      (r_last),
+      .rd_head     (rd_slot),
+      .wr_id       (m_axi.bid),
+      .wr_pop      (b_accept),
+      .wr_head     (wr_slot)
+  );
+
+  // Read data chunks, four beats each
+  logic [NUM_CHUNKS-1:0] chunk_busy;
+  logic [   CHUNK_W-1:0] chunk_new;
+  logic                  chunk_found;
+  logic                  chunk_take;
+  logic                  chunk_free_valid;
+  logic [   CHUNK_W-1:0] chunk_free;
+  logic [NUM_CHUNKS-1:0] chunk_release;
+  logic                  data_rd_en;
+  logic [   CHUNK_W+1:0] data_rd_addr;
+  logic [    DATA_W-1:0] data_rd_data;
+  logic [   CHUNK_W-1:0] r_chunk;
+
+  always_comb begin
+    chunk_new   = '0;
+    chunk_found = 1'b0;
+    for (int c = NUM_CHUNKS - 1; c >= 0; c--) begin
+      if (!chunk_busy[c]) begin
+        chunk_new   = CHUNK_W'(c);
+        chunk_found = 1'b1;
+      end
+    end
+  end
+
+  // Read responses
+  logic        r_late;
+  logic        r_needs_chunk;
+  rsp_status_e r_status;
+  logic        rd_done_valid;
+  logic        rd_done_ready;
+  rd_done_t    rd_done_in;
+  rd_done_t    rd_done_head;
+
+  assign r_late = timed_out[rd_slot];
+  assign r_needs_chunk = !r_late && !has_chunk[rd_slot];
+  assign m_axi.rready = !r_needs_chunk || chunk_found;
+  assign r_accept = m_axi.rvalid & m_axi.rready;
+  assign r_last = r_accept & m_axi.rlast;
+  assign chunk_take = r_accept & r_needs_chunk;
+  assign r_chunk = has_chunk[rd_slot] ? slot_chunk[rd_slot] : chunk_new;
+  assign r_status = (slot_status[rd_slot] != RSP_OKAY) ? slot_status[rd_slot] : status_of(
+      m_axi.rresp
+  );
+
+  assign rd_done_in = '{
+          slot: rd_slot,
+          chunk: r_chunk,
+          status: r_status,
+          beats_m1: slot_beat[rd_slot]
+      };
+
+  atl_ram_1r1w #(
+      .WORDS(NUM_CHUNKS * 4),
+      .WIDTH(DATA_W)
+  ) u_data (
+      .clk    (clk),
+      .rd_en  (data_rd_en),
+      .rd_addr(data_rd_addr),
+      .rd_data(data_rd_data),
+      .wr_en  (r_accept & ~r_late),
+      .wr_addr({r_chunk, slot_beat[rd_slot]}),
+      .wr_data(m_axi.rdata),
+      .wr_mask('1)
+  );
+
+  // Every queued read response holds a chunk, so this queue cannot fill
+  /* verilator lint_off PINCONNECTEMPTY */
+  atl_fifo #(
+      .DEPTH(NUM_CHUNKS),
+      .WIDTH($bits(rd_done_t))
+  ) u_rd_done (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (r_last & ~r_late),
+      .in_ready (),
+      .in_data  (rd_done_in),
+      .out_valid(rd_done_valid),
+      .out_ready(rd_done_ready),
+      .out_data (rd_done_head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Write responses
+  logic     b_late;
+  logic     wr_done_room;
+  logic     wr_done_valid;
+  logic     wr_done_ready;
+  wr_done_t wr_done_in;
+  wr_done_t wr_done_head;
+
+  assign b_late       = timed_out[wr_slot];
+  assign m_axi.bready = wr_done_room;
+  assign b_accept     = m_axi.bvalid & m_axi.bready;
+  assign wr_done_in   = '{slot: wr_slot, status: status_of(m_axi.bresp)};
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  atl_fifo #(
+      .DEPTH(8),
+      .WIDTH($bits(wr_done_t))
+  ) u_wr_done (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (b_accept & ~b_late),
+      .in_ready (wr_done_room),
+      .in_data  (wr_done_in),
+      .out_valid(wr_done_valid),
+      .out_ready(wr_done_ready),
+      .out_data (wr_done_head),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Local timeout
+  logic [SLOT_W-1:0] due_slot;
+  logic              due_cancel;
+  logic              timeout_fired;
+  logic              timeout_valid;
+  logic              timeout_ready;
+  logic [SLOT_W-1:0] timeout_slot;
+
+  assign due_cancel = (r_last && (rd_slot == due_slot)) || (b_accept && (wr_slot == due_slot));
+
+  atl_completer_timer #(
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_timer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tick         (tick.tick),
+      .epoch_ticks  (cfg.local_epoch_ticks),
+      .alloc_valid  (alloc),
+      .alloc_slot   (free_slot),
+      .waiting      (busy & ~queued),
+      .due_slot     (due_slot),
+      .due_cancel   (due_cancel),
+      .timeout_valid(timeout_valid),
+      .timeout_ready(timeout_ready),
+      .timeout_slot (timeout_slot),
+      .fired        (timeout_fired)
+  );
+
+  // Drain markers
+  logic                  answer_valid;
+  logic                  answer_take;
+  atl_hdr_t              answer_hdr;
+  logic                  sent_valid;
+  logic     [SLOT_W-1:0] sent_slot;
+  logic                  markers_open;
+
+  atl_completer_drain #(
+      .NUM_SLOTS  (NUM_SLOTS),
+      .NUM_MARKERS(NUM_MARKERS)
+  ) u_drain (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_valid (alloc),
+      .alloc_slot  (free_slot),
+      .alloc_src   (inb.hdr.src),
+      .unanswered  (busy & ~sent),
+      .sent_valid  (sent_valid),
+      .sent_slot   (sent_slot),
+      .marker_room (marker_room),
+      .marker_valid(in_marker),
+      .marker_hdr  (inb.hdr),
+      .answer_valid(answer_valid),
+      .answer_hdr  (answer_hdr),
+      .answer_take (answer_take),
+      .open_any    (markers_open)
+  );
+
+  // Response transmit
+  logic tx_busy;
+
+  atl_completer_tx #(
+      .NUM_SLOTS (NUM_SLOTS),
+      .NUM_CHUNKS(NUM_CHUNKS),
+      .DATA_W    (DATA_W)
+  ) u_tx (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .src_node        (src_node),
+      .rd_valid        (rd_done_valid),
+      .rd_ready        (rd_done_ready),
+      .rd_slot         (rd_done_head.slot),
+      .rd_chunk        (rd_done_head.chunk),
+      .rd_status       (rd_done_head.status),
+      .rd_beats_m1     (rd_done_head.beats_m1),
+      .wr_valid        (wr_done_valid),
+      .wr_ready        (wr_done_ready),
+      .wr_slot         (wr_done_head.slot),
+      .wr_status       (wr_done_head.status),
+      .timeout_valid   (timeout_valid),
+      .timeout_ready   (timeout_ready),
+      .timeout_slot    (timeout_slot),
+      .answer_valid    (answer_valid),
+      .answer_take     (answer_take),
+      .answer_hdr      (answer_hdr),
+      .ctx_rd_en       (ctx_rd_en),
+      .ctx_rd_addr     (ctx_rd_addr),
+      .ctx_rd_data     (ctx_rd_data),
+      .data_rd_en      (data_rd_en),
+      .data_rd_addr    (data_rd_addr),
+      .data_rd_data    (data_rd_data),
+      .sent_valid      (sent_valid),
+      .sent_slot       (sent_slot),
+      .chunk_free_valid(chunk_free_valid),
+      .chunk_free      (chunk_free),
+      .cpl_data        (cpl_data),
+      .busy            (tx_busy)
+  );
+
+  // Chunk ownership
+  always_comb begin
+    chunk_release = '0;
+    if (chunk_free_valid) begin
+      chunk_release[chunk_free] = 1'b1;
+    end
+    if (r_last && r_late && has_chunk[rd_slot]) begin
+      chunk_release[slot_chunk[rd_slot]] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chunk_busy <= '0;
+    end else if (chunk_take || (chunk_release != '0)) begin
+      chunk_busy <= (chunk_busy & ~chunk_release) | (NUM_CHUNKS'(chunk_take) << chunk_new);
+    end
+  end
+
+  // Slot flags
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
+    logic take;
+    logic r_here;
+    logic r_end;
+    logic b_end;
+    logic late_end;
+    logic send_here;
+    logic fire_here;
+    logic release_slot;
+
+    assign take = alloc && (free_slot == SLOT_W'(s));
+    assign r_here = r_accept && (rd_slot == SLOT_W'(s));
+    assign r_end = r_here && m_axi.rlast;
+    assign b_end = b_accept && (wr_slot == SLOT_W'(s));
+    assign late_end = (r_end | b_end) & timed_out[s];
+    assign send_here = sent_valid && (sent_slot == SLOT_W'(s));
+    assign fire_here = timeout_fired && (due_slot == SLOT_W'(s));
+    assign release_slot = (send_here & (mem_done[s] | late_end)) | (late_end & (sent[s] | send_here));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        busy[s] <= 1'b0;
+      end else if (take | release_slot) begin
+        busy[s] <= take;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (take) begin
+        queued[s]    <= 1'b0;
+        sent[s]      <= 1'b0;
+        mem_done[s]  <= 1'b0;
+        timed_out[s] <= 1'b0;
+      end else begin
+        if (r_end | b_end | fire_here) begin
+          queued[s] <= 1'b1;
+        end
+        if (send_here) begin
+          sent[s] <= 1'b1;
+        end
+        if (r_end | b_end) begin
+          mem_done[s] <= 1'b1;
+        end
+        if (fire_here) begin
+          timed_out[s] <= 1'b1;
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        has_chunk[s] <= 1'b0;
+      end else if (take | (chunk_take & r_here) | (r_end & timed_out[s] & has_chunk[s])) begin
+        has_chunk[s] <= chunk_take & r_here;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (take) begin
+        slot_beat[s]   <= '0;
+        slot_status[s] <= RSP_OKAY;
+      end else if (r_here) begin
+        slot_beat[s]   <= slot_beat[s] + 1'b1;
+        slot_status[s] <= r_status;
+      end
+      if (chunk_take & r_here) begin
+        slot_chunk[s] <= chunk_new;
+      end
+    end
+  end
+
+  // Late responses, counted one per cycle
+  logic [1:0] late_owed;
+  logic [1:0] late_count;
+
+  assign late_count = 2'(r_last & r_late) + 2'(b_accept & b_late) + late_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_owed <= '0;
+    end else if (late_count != '0) begin
+      late_owed <= late_count - 2'd1;
+    end
+  end
+
+  always_comb begin
+    evt = '0;
+    evt.cpl_local_timeout = timeout_fired;
+    evt.cpl_late_dropped = late_count != '0;
+  end
+
+  assign pwr.completer_busy = (|busy) | markers_open | tx_busy | in_write | m_axi.arvalid |
+      m_axi.awvalid | m_axi.wvalid | rd_done_valid | wr_done_valid | timeout_valid;
+
+endmodule

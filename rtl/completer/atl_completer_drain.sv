@@ -1,0 +1,122 @@
+// Drain markers open at the completer and the answers they are owed.
+// A marker takes a tracker holding the set of slots from its source that had
+// no response sent when it arrived. Each sent response clears its slot in
+// every tracker, and a tracker whose set is empty asks to send its answer.
+module atl_completer_drain #(
+    parameter  int unsigned NUM_SLOTS    = atl_pkg::NUM_CPL_SLOTS,
+    parameter  int unsigned NUM_MARKERS  = 4,
+    localparam int unsigned SLOT_W       = $clog2(NUM_SLOTS),
+    localparam int unsigned MARKER_IDX_W = (NUM_MARKERS > 1) ? $clog2(NUM_MARKERS) : 1
+) (
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic                                    alloc_valid,
+    input  logic              [         SLOT_W-1:0] alloc_slot,
+    input  logic              [atl_pkg::NODE_W-1:0] alloc_src,
+    input  logic              [      NUM_SLOTS-1:0] unanswered,
+    input  logic                                    sent_valid,
+    input  logic              [         SLOT_W-1:0] sent_slot,
+    output logic                                    marker_room,
+    input  logic                                    marker_valid,
+    input  atl_pkg::atl_hdr_t                       marker_hdr,
+    output logic                                    answer_valid,
+    output atl_pkg::atl_hdr_t                       answer_hdr,
+    input  logic                                    answer_take,
+    output logic                                    open_any
+);
+
+  import atl_pkg::*;
+
+  logic     [      NODE_W-1:0] slot_src     [  NUM_SLOTS];
+  logic     [   NUM_SLOTS-1:0] sent_mask;
+  logic     [   NUM_SLOTS-1:0] source_match;
+
+  logic     [ NUM_MARKERS-1:0] open;
+  logic     [   NUM_SLOTS-1:0] waits        [NUM_MARKERS];
+  atl_hdr_t                    opened_hdr   [NUM_MARKERS];
+  logic     [ NUM_MARKERS-1:0] done;
+
+  logic     [MARKER_IDX_W-1:0] free_index;
+  logic                        free_found;
+  logic     [MARKER_IDX_W-1:0] answer_index;
+  logic                        answer_found;
+
+  // Source of every slot
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      slot_src[alloc_slot] <= alloc_src;
+    end
+  end
+
+  always_comb begin
+    sent_mask = '0;
+    sent_mask[sent_slot] = sent_valid;
+  end
+
+  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_match
+    assign source_match[s] = (slot_src[s] == marker_hdr.src);
+  end
+
+  // Free tracker and ready answer, lowest index first
+  always_comb begin
+    free_index   = '0;
+    free_found   = 1'b0;
+    answer_index = '0;
+    answer_found = 1'b0;
+    for (int m = NUM_MARKERS - 1; m >= 0; m--) begin
+      if (!open[m]) begin
+        free_index = MARKER_IDX_W'(m);
+        free_found = 1'b1;
+      end
+      if (done[m]) begin
+        answer_index = MARKER_IDX_W'(m);
+        answer_found = 1'b1;
+      end
+    end
+  end
+
+  for (genvar m = 0; m < NUM_MARKERS; m++) begin : g_tracker
+    logic take;
+    logic clear;
+
+    assign done[m] = open[m] & ~(|waits[m]);
+    assign take    = marker_valid && (free_index == MARKER_IDX_W'(m));
+    assign clear   = answer_take && (answer_index == MARKER_IDX_W'(m));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        open[m] <= 1'b0;
+      end else if (take | clear) begin
+        open[m] <= take;
+      end
+    end
+
+    // A response sent in the marker's own cycle is already ahead of it
+    always_ff @(posedge clk) begin
+      if (take) begin
+        waits[m]      <= unanswered & source_match & ~sent_mask;
+        opened_hdr[m] <= marker_hdr;
+      end else if (open[m] && sent_valid) begin
+        waits[m] <= waits[m] & ~sent_mask;
+      end
+    end
+  end
+
+  assign marker_room  = free_found;
+  assign answer_valid = answer_found;
+  assign open_any     = |open;
+
+  // Answer header
+  always_comb begin
+    answer_hdr         = '0;
+    answer_hdr.mtype   = MSG_DRAIN_ANSWER;
+    answer_hdr.tag     = opened_hdr[answer_index].tag;
+    answer_hdr.gen     = opened_hdr[answer_index].gen;
+    answer_hdr.session = opened_hdr[answer_index].session;
+    answer_hdr.tclass  = opened_hdr[answer_index].tclass;
+    answer_hdr.marker  = opened_hdr[answer_index].marker;
+    answer_hdr.dst     = opened_hdr[answer_index].src;
+    answer_hdr.status  = RSP_OKAY;
+  end
+
+endmodule

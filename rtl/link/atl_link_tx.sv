@@ -1,0 +1,159 @@
+// Transmit side of the link port: credits per VC and the two lanes.
+// A message starts only when its VC holds credits for every beat and its lane
+// is free, and then owns the lane until its last beat. The data lane alternates
+// between request writes and completer responses message by message.
+module atl_link_tx #(
+    parameter  bit          HAS_COMPLETER = 1'b1,
+    parameter  int unsigned CREDIT_W      = 8,
+    parameter  int unsigned DATA_W        = atl_pkg::DATA_W,
+    localparam int unsigned STRB_W        = DATA_W / 8
+) (
+    input  logic                                       clk,
+    input  logic                                       rst_n,
+    input  logic                                       tl_ready,
+    input  logic                                       block,
+           atl_msg_if.sink                             req_hdr,
+           atl_msg_if.sink                             req_data,
+           atl_msg_if.sink                             cpl_data,
+    input  logic           [atl_pkg::CREDIT_INC_W-1:0] lk_tx_credit_vc0,
+    input  logic           [atl_pkg::CREDIT_INC_W-1:0] lk_tx_credit_vc1,
+    output logic                                       tl_tx_d_valid,
+    output logic                                       tl_tx_d_sop,
+    output logic                                       tl_tx_d_eop,
+    output logic                                       tl_tx_d_vc,
+    output logic           [       atl_pkg::HDR_W-1:0] tl_tx_d_hdr,
+    output logic           [               DATA_W-1:0] tl_tx_d_data,
+    output logic           [               STRB_W-1:0] tl_tx_d_be,
+    output logic                                       tl_tx_h_valid,
+    output logic           [       atl_pkg::HDR_W-1:0] tl_tx_h_hdr,
+    output logic                                       busy
+);
+
+  import atl_pkg::*;
+
+  typedef enum logic [1:0] {
+    OWNER_NONE = 2'd0,
+    OWNER_REQ  = 2'd1,
+    OWNER_CPL  = 2'd2
+  } owner_e;
+
+  owner_e                owner;
+  logic   [CREDIT_W-1:0] credit_vc0;
+  logic   [CREDIT_W-1:0] credit_vc1;
+  logic                  cpl_turn;
+  logic                  open;
+  logic   [CREDIT_W-1:0] need_req;
+  logic   [CREDIT_W-1:0] need_cpl;
+  logic                  req_fits;
+  logic                  cpl_fits;
+  logic                  req_wants;
+  logic                  cpl_wants;
+  logic                  req_start_ok;
+  logic                  cpl_start_ok;
+  logic                  hdr_accept;
+  logic                  req_accept;
+  logic                  cpl_accept;
+  logic                  req_start;
+  logic                  cpl_start;
+  logic                  data_load;
+  logic   [CREDIT_W-1:0] take_vc0;
+  logic   [CREDIT_W-1:0] take_vc1;
+  logic   [CREDIT_W-1:0] give_vc0;
+  logic   [CREDIT_W-1:0] give_vc1;
+
+  assign open = tl_ready & ~block;
+
+  // Start conditions from registered credits
+  // A request write keeps one VC 0 credit back for the header lane, so both
+  // lanes can start in one cycle without looking at each other's valid.
+  assign need_req = CREDIT_W'(req_data.beats_m1) + CREDIT_W'(2);
+  assign need_cpl = CREDIT_W'(cpl_data.beats_m1) + CREDIT_W'(1);
+  assign req_fits = open && (owner == OWNER_NONE) && (credit_vc0 >= need_req);
+  assign cpl_fits = HAS_COMPLETER && open && (owner == OWNER_NONE) && (credit_vc1 >= need_cpl);
+  assign req_wants = req_data.valid & req_data.sop & req_fits;
+  assign cpl_wants = cpl_data.valid & cpl_data.sop & cpl_fits;
+  assign req_start_ok = req_fits & (~cpl_turn | ~cpl_wants);
+  assign cpl_start_ok = cpl_fits & (cpl_turn | ~req_wants);
+
+  assign req_hdr.ready = open && (credit_vc0 != '0);
+  assign req_data.ready = (owner == OWNER_REQ) | req_start_ok;
+  assign cpl_data.ready = HAS_COMPLETER && ((owner == OWNER_CPL) | cpl_start_ok);
+
+  assign hdr_accept = req_hdr.valid & req_hdr.ready;
+  assign req_accept = req_data.valid & req_data.ready;
+  assign cpl_accept = cpl_data.valid & cpl_data.ready;
+  assign req_start = req_accept & req_data.sop & (owner == OWNER_NONE);
+  assign cpl_start = cpl_accept & cpl_data.sop & (owner == OWNER_NONE);
+  assign data_load = req_accept | cpl_accept;
+
+  // Credit counters
+  assign take_vc0 = (req_start ? CREDIT_W'(req_data.beats_m1) + CREDIT_W'(1) : '0) +
+      CREDIT_W'(hdr_accept);
+  assign take_vc1 = cpl_start ? CREDIT_W'(cpl_data.beats_m1) + CREDIT_W'(1) : '0;
+  assign give_vc0 = tl_ready ? CREDIT_W'(lk_tx_credit_vc0) : '0;
+  assign give_vc1 = tl_ready ? CREDIT_W'(lk_tx_credit_vc1) : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_vc0 <= '0;
+      credit_vc1 <= '0;
+    end else begin
+      if (!tl_ready || (take_vc0 != give_vc0)) begin
+        credit_vc0 <= tl_ready ? credit_vc0 + give_vc0 - take_vc0 : '0;
+      end
+      if (!tl_ready || (take_vc1 != give_vc1)) begin
+        credit_vc1 <= tl_ready ? credit_vc1 + give_vc1 - take_vc1 : '0;
+      end
+    end
+  end
+
+  // Data lane ownership
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      owner    <= OWNER_NONE;
+      cpl_turn <= 1'b0;
+    end else begin
+      if (req_accept) begin
+        owner <= req_data.eop ? OWNER_NONE : OWNER_REQ;
+      end else if (cpl_accept) begin
+        owner <= cpl_data.eop ? OWNER_NONE : OWNER_CPL;
+      end
+      if (req_start | cpl_start) begin
+        cpl_turn <= req_start;
+      end
+    end
+  end
+
+  // Output registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tl_tx_d_valid <= 1'b0;
+      tl_tx_h_valid <= 1'b0;
+    end else begin
+      if (data_load | tl_tx_d_valid) begin
+        tl_tx_d_valid <= data_load;
+      end
+      if (hdr_accept | tl_tx_h_valid) begin
+        tl_tx_h_valid <= hdr_accept;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (data_load) begin
+      tl_tx_d_sop  <= req_accept ? req_data.sop : cpl_data.sop;
+      tl_tx_d_eop  <= req_accept ? req_data.eop : cpl_data.eop;
+      tl_tx_d_vc   <= req_accept ? 1'(VC_REQ) : 1'(VC_RSP);
+      tl_tx_d_hdr  <= req_accept ? req_data.hdr : cpl_data.hdr;
+      tl_tx_d_data <= req_accept ? req_data.data : cpl_data.data;
+      tl_tx_d_be   <= req_accept ? req_data.be : cpl_data.be;
+    end
+    if (hdr_accept) begin
+      tl_tx_h_hdr <= req_hdr.hdr;
+    end
+  end
+
+  assign busy = req_hdr.valid | req_data.valid | (HAS_COMPLETER & cpl_data.valid) |
+      (owner != OWNER_NONE) | tl_tx_d_valid | tl_tx_h_valid;
+
+endmodule
