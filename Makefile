@@ -16,7 +16,9 @@ TOP_requester := atl_requester_top
 TOP_bridge := atl_bridge_top
 FLIST_requester := rtl/atl_requester.f
 FLIST_bridge := rtl/atl_bridge.f
-CHECKERS := rtl/atl_checkers.f
+CHECKERS_requester := -f rtl/atl_checkers.f
+CHECKERS_bridge := -f rtl/atl_checkers.f -f rtl/atl_checkers_bridge.f
+LINT_WAIVERS := rtl/lint.vlt
 
 # Simulator, synthesis and layout commands
 include $(ROOT)/tools/flow.mk
@@ -33,8 +35,8 @@ all: lint test elab
 lint: $(addprefix lint_,$(BUILDS))
 
 $(addprefix lint_,$(BUILDS)): lint_%:
-	verilator --lint-only -Wall --assert --top-module $(TOP_$*) -f $(FLIST_$*) -f $(CHECKERS)
-	slang --quiet --top $(TOP_$*) -f $(FLIST_$*) -f $(CHECKERS)
+	verilator --lint-only -Wall --assert --top-module $(TOP_$*) $(LINT_WAIVERS) -f $(FLIST_$*) $(CHECKERS_$*)
+	slang --quiet --top $(TOP_$*) -f $(FLIST_$*) $(CHECKERS_$*)
 
 # Synthesis lint: no latch outside the clock gate, no loop, no undriven or
 # multiply driven net
@@ -43,6 +45,13 @@ elab: $(addprefix elab_,$(BUILDS))
 
 $(addprefix elab_,$(BUILDS)): elab_%:
 	$(call synth_lint,$(TOP_$*),$(FLIST_$*),atl_clock_gate)
+
+# Full-size synthesis and timing of each build
+.PHONY: synth $(addprefix synth_,$(BUILDS))
+synth: $(addprefix synth_,$(BUILDS))
+
+$(addprefix synth_,$(BUILDS)): synth_%:
+	$(call synth,$(TOP_$*),$(FLIST_$*),$(BUILD)/synth/$*)
 
 # cocotb tests
 #

@@ -1,0 +1,1 @@
+rtl/checkers/atl_completer_chk.sv
