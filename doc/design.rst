@@ -1,0 +1,133 @@
+Ashtabula-TL design description
+===============================
+
+Ashtabula-TL turns AXI4 reads and writes into request messages for the link layer and turns the link's response messages back into AXI responses. Every link request holds one of 512 tags from allocation until its response or its abort has been returned on AXI. A tag whose request was aborted after it was sent stays in quarantine until its late response arrives or its destination has drained, so a late response can never be taken for the answer to a later request. This page explains how the units do that. What is seen at the ports and registers is in the interface specification.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Job
+   * - Request ingress
+     - ``atl_ingress``
+     - AXI4 slave, checks, address map, class table, fast fail, tag and token allocation, write data buffer, request queue and TX stage
+   * - Outstanding-request table
+     - ``atl_ort``
+     - Link state and generation per tag, context RAM, free list, quarantine; the only place where tag state changes
+   * - Response matcher
+     - ``atl_rsp_match``
+     - VC 1 decode, the verdict from the table, drop and count of stale, duplicate and malformed responses
+   * - Reorder buffer
+     - ``atl_rob``
+     - Per-ID order lists, completion state, read data storage, R and B return
+   * - Timeout engine
+     - ``atl_timeout``
+     - Timebase and class epochs, timer RAM, the sweep, the two abort lanes, destination walks
+   * - Health manager
+     - ``atl_health``
+     - State and strikes per destination, failure, drain markers and answers
+   * - Link interface
+     - ``atl_link``
+     - TX lanes and credits, RX queues and credit return, ``tl_ready``, low-power handshake
+   * - Registers
+     - ``atl_regs``
+     - APB4 slave, configuration, counters, error log, interrupt
+   * - Completer
+     - ``atl_completer``
+     - Bridge build only: inbound requests onto the AXI4 master, local timeout, drain answers
+
+``atl_core`` holds every unit but the completer, and the two tops (``atl_requester_top`` and ``atl_bridge_top``) put flat ports around it. The units talk through SystemVerilog interfaces with modports. The shared pieces are the package ``atl_pkg`` (widths, header layout, enums, error codes), the RAM wrappers ``atl_ram_1r1w`` and ``atl_ram_1p``, ``atl_clock_gate`` and the FIFOs. Every unit is parameterized in its tag count, so the formal harness can build the tracking core at 8 tags.
+
+Tags, tokens and generations
+----------------------------
+
+A tag (0 to 511) indexes the outstanding-request table. Its 4-bit generation is incremented on every allocation, goes out in the request and comes back in the response. The free list is a FIFO, so a tag is reused only after every other free tag. After reset the free list hands out 0, 1, 2 and so on from a counter, and only tags that come back are written to its RAM, so no initialization pass is needed.
+
+AXI order is kept with tokens. Tokens 0 to 511 are the tags. Tokens 512 to 575 are local tokens for requests that complete inside the block (unsupported, decode errors, failed destinations, all tags quarantined). They never go on the link, so a local completion never waits for a tag.
+
+Each tag has a link state and a return state, and it goes back to the free list when both are idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link state
+     - Meaning
+   * - FREE
+     - Not in use on the link
+   * - PENDING
+     - Allocated, the message is not sent yet (waiting for credit or a session)
+   * - OUTSTANDING
+     - Sent, a response is expected
+   * - QUARANTINED
+     - Aborted after it was sent, a late response may still come
+   * - ABORTED_UNSENT
+     - Aborted before it was sent, the TX stage discards the message
+
+The return state is busy from allocation until the last R beat or the B response of the token has been accepted on AXI. Completion state and read data are indexed by token, so a tag is never reused while its old completion waits for its turn.
+
+Every event on a tag is judged by ``atl_ort`` against the state in the cycle it applies the event, and no other unit acts on a state it read earlier:
+
+* Send: the TX stage launches a message only when the table grants PENDING to OUTSTANDING in that cycle.
+* Response: claimed if the tag is OUTSTANDING and the generation, session, source, type and length fit. If the tag is QUARANTINED and generation, session and source match, it is a late response, which releases the tag. Anything else is dropped.
+* Abort: PENDING becomes ABORTED_UNSENT and OUTSTANDING becomes QUARANTINED. A response to the same tag in the same cycle wins and the abort is dropped. A send grant in the same cycle also wins, and the abort then quarantines the tag.
+* Only a successful abort produces the error completion, the strike and the log record. A timeout that lost is found again on the next pass if it is still due.
+
+We compare the session for QUARANTINED tags too. Without that, a response from before a reset could release a quarantined tag whose own late response is still on its way.
+
+Request path
+------------
+
+Ingress handles one request per cycle. An AR enters its pipeline at once. An AW is checked first and then waits in a staging queue until all of its W beats are in the write data buffer, so a write whose data is late never holds the reads behind it in the in-order request queue. An unsupported AW never enters the buffer. Its W beats are taken and dropped, and it completes after WLAST, so a burst longer than the buffer cannot block the write channel.
+
+The pipeline checks the request, decodes the address through the map RAM, looks up the destination's health and the ID's class, and allocates. A link request takes the free-list head, reserves its read beats in the reorder buffer, appends its token to its ID's list, and is written to the context RAM and the timer RAM. The destination's health is looked up again in the allocation cycle, so a request that waited for a tag while its destination failed completes locally with DEST_FAILED instead of following the drain marker.
+
+When the free list is empty, ingress waits while any tag is PENDING or OUTSTANDING, because such a tag comes back within 1.25T. When every tag is QUARANTINED nothing comes back until a late response or a drain, so link requests complete locally with TAGS_QUARANTINED.
+
+The TX stage takes the request queue in order. Reads and drain markers go to the header lane and writes to the data lane with their buffered beats. A head whose tag is ABORTED_UNSENT is discarded. A PENDING head whose destination is FAILED is first aborted by the table, which completes it with NOT_SENT, and is then discarded. Otherwise the head waits for credit and a session, and goes out on the table's grant.
+
+Response path
+-------------
+
+The link's VC 1 RX queue feeds the matcher one beat per cycle. The matcher reads the tag's context, hands the header to the table for its verdict one cycle later and holds the data one stage for it. Claimed read data goes into reorder-buffer slots, one per beat. A read reserves its beats at allocation, so a slot is always free when its data arrives and the RX queue never backs up behind the reorder buffer.
+
+Reorder buffer
+--------------
+
+The reorder buffer keeps one linked list per ID and channel (256 read and 256 write lists) with head and tail pointers in flops and a next-pointer RAM per channel. A token is ready when it is done and at the head of its list, and it is pushed to its channel's ready queue exactly once. Both ways of becoming ready (done while head, head while done) are evaluated in one place with same-cycle forwarding, because a miss there hangs an ID.
+
+Aborted tokens carry a deadline, so they go to a priority ready queue that each engine serves first. A token that is ready ahead of an aborted token on the same ID is served with priority too, because otherwise the error waits behind every answered read queued on other IDs.
+
+The R engine returns one 64 B read per cycle even on a single ID. It walks the next pointers speculatively, with the next-pointer RAM output feeding its own read address through one mux, and checks done on the registered token one stage later. A token found not done stays at the head for the done-while-head path.
+
+Timeouts
+--------
+
+A global timebase ticks every TIMEBASE_DIV cycles. Each of the four classes has a 6-bit epoch counter that advances every EPOCH_TICKS ticks, so its epoch is E = EPOCH_TICKS x TIMEBASE_DIV cycles and its timeout is T = 32E. No counter per entry runs. Each timer entry stores the issue epoch, and the sweep reads the timer RAM one word of eight entries per cycle. An entry that is live and 33 or more epochs old is due, because age 33 means more than 32E = T has passed. The sweep never stalls. It sets due entries in an expired map, and two lanes, one for reads and one for writes, take one abort each per cycle to the table. The maps are masked every cycle with the table's live and quarantined vectors, so a mark on a tag that was answered or released is gone before the tag can be reused.
+
+At the smallest T (E = 105 cycles, T = 3,360 cycles, 1.25T = 4,200) an entry is found by 33E + 64 = 3,529 cycles after issue, and its error then waits only for the error beats of other aborted reads, which the read-beat reservation bounds to 512. The sweep runs only while a tag is live or a walk is pending, so the timer RAM sits still when traffic does.
+
+The sweep also runs destination walks. Up to four destinations join a pass at word 0 and leave it at its end. An abort walk aborts every live entry of its destination, and a release walk releases every QUARANTINED one.
+
+Destination health
+------------------
+
+Each destination has a state and a 4-bit strike counter in flops, so strikes and clears never compete for a RAM port. A successful timeout adds a strike and a claimed response clears the destination's strikes. Entering FAILED starts an abort walk, writes one log record and raises the interrupt. A drain sends a marker through the request queue behind every earlier request. Its answer starts a release walk, and the destination stays DRAINING until that walk has finished, so no new request to it can be released by the old walk.
+
+Completer
+---------
+
+In the bridge build the completer takes inbound requests from VC 0 into one of 256 slots and issues them on its AXI4 master with the local base address added and the source node's low eight bits as the AXI ID. It keeps a read list and a write list of slots per ID, because local memory may return a B before an earlier read's R data. Read data is collected and sent as one response message. A local timeout, by the same epoch scheme, answers a slot with status 3 and drops the late local response. A drain marker is answered after every earlier request from its source has been answered.
+
+Clock enables and reset
+-----------------------
+
+Every register has an explicit enable and RAM enables are driven only for real accesses. The large flop banks (tag state, ID lists, destination state and strikes) sit behind ``atl_clock_gate`` instances enabled by the bank's writes. During idle only the timebase and epoch counters toggle.
+
+Deviations from the plan
+------------------------
+
+The second review of the plan found cases that we fixed in the design, each covered by a test listed in the review table (see the design review record): the TX stage never discards a PENDING head, an AW is checked before it is staged, timeout and walk marks are masked with the live state every cycle, the session is compared for QUARANTINED tags, health is checked again at allocation, and tokens ahead of an aborted token on its ID are returned with priority.

@@ -1,0 +1,421 @@
+Ashtabula-TL interface specification
+====================================
+
+Ashtabula-TL is the transaction layer of a load-store scale-up link. It takes AXI4 reads and writes from the local fabric, sends them as request messages to remote nodes through the link layer, and returns the remote responses on AXI. Every request that gets no response becomes an error at AXI between T and 1.25T after issue, and a late response is never delivered against a reused tag. This page gives everything that is seen at the ports and registers, fully enough to verify the block from it.
+
+There are two builds. The requester build (``atl_requester_top``) has the AXI4 slave, the link port and APB. The bridge build (``atl_bridge_top``) adds the completer, which serves requests from remote nodes through an AXI4 master into local memory.
+
+Clock and reset
+---------------
+
+The block has one clock (``clk``, 333 MHz in the reference flow) and one synchronous active-low reset (``rst_n``), so a reset always covers the whole block. A reset returns every tag to free with generation 0, every destination to healthy, every queue to empty, the counters and the error log to zero, and the session to invalid. RAM contents are not reset and never need to be.
+
+While ``rst_n`` is low no port accepts a transfer: ``s_axi_arready``, ``s_axi_awready``, ``s_axi_wready``, ``apb_pready`` and ``tl_ready`` are low, no credit is returned and no message is sent. An AXI request in the first cycle after reset is accepted. A link request then waits in the table (pending, with its timer running) until software has written a session.
+
+Ports
+-----
+
+Common ports
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock
+   * - ``rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low
+   * - ``src_node``
+     - in
+     - 10
+     - Strap: this port's node number, sent as the source of every request and response
+   * - ``irq``
+     - out
+     - 1
+     - Level interrupt, high while any enabled interrupt status bit is set
+
+AXI4 slave
+~~~~~~~~~~
+
+The slave has 512-bit data, 8-bit IDs and 64-bit addresses. ``s_axi_ruser`` and ``s_axi_buser`` carry the error code of the table in `Errors at AXI`_. Every AXI4 signal not listed (QoS, region, user on requests) is absent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - Signals (width)
+   * - Write address
+     - ``s_axi_awid`` (8), ``s_axi_awaddr`` (64), ``s_axi_awlen`` (8), ``s_axi_awsize`` (3), ``s_axi_awburst`` (2), ``s_axi_awlock`` (1), ``s_axi_awcache`` (4), ``s_axi_awprot`` (3), ``s_axi_awvalid``, ``s_axi_awready``
+   * - Write data
+     - ``s_axi_wdata`` (512), ``s_axi_wstrb`` (64), ``s_axi_wlast``, ``s_axi_wvalid``, ``s_axi_wready``
+   * - Write response
+     - ``s_axi_bid`` (8), ``s_axi_bresp`` (2), ``s_axi_buser`` (4), ``s_axi_bvalid``, ``s_axi_bready``
+   * - Read address
+     - ``s_axi_arid`` (8), ``s_axi_araddr`` (64), ``s_axi_arlen`` (8), ``s_axi_arsize`` (3), ``s_axi_arburst`` (2), ``s_axi_arlock`` (1), ``s_axi_arcache`` (4), ``s_axi_arprot`` (3), ``s_axi_arvalid``, ``s_axi_arready``
+   * - Read data
+     - ``s_axi_rid`` (8), ``s_axi_rdata`` (512), ``s_axi_rresp`` (2), ``s_axi_ruser`` (4), ``s_axi_rlast``, ``s_axi_rvalid``, ``s_axi_rready``
+
+The block's timeout bounds assume that the master accepts R and B responses. A master that holds RREADY or BREADY low delays every completion behind it by as long.
+
+APB4 slave
+~~~~~~~~~~
+
+``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12), ``apb_pwdata`` (32), ``apb_pstrb`` (4), ``apb_pprot`` (3) in, and ``apb_prdata`` (32), ``apb_pready``, ``apb_pslverr`` out. An access to an unmapped offset completes with ``apb_pslverr``. Accesses to the address map, the class table and the destination command register may hold ``apb_pready`` low for a few cycles. The registers are listed in `Registers`_.
+
+Link port
+~~~~~~~~~
+
+The link port has two lanes in each direction. The data lane carries one beat per cycle of any message, with the 128-bit header on the first beat beside 512 bits of data and 64 byte enables. The header lane carries header-only VC 0 messages (read requests and drain markers), one per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``tl_tx_d_valid``, ``tl_tx_d_sop``, ``tl_tx_d_eop``
+     - out
+     - 1 each
+     - TX data lane beat, first beat, last beat
+   * - ``tl_tx_d_vc``
+     - out
+     - 1
+     - Virtual channel of the beat's message
+   * - ``tl_tx_d_hdr``, ``tl_tx_d_data``, ``tl_tx_d_be``
+     - out
+     - 128, 512, 64
+     - Header (meaningful with ``sop``), data, byte enables
+   * - ``tl_tx_h_valid``, ``tl_tx_h_hdr``
+     - out
+     - 1, 128
+     - TX header lane, always VC 0
+   * - ``lk_tx_credit_vc0``, ``lk_tx_credit_vc1``
+     - in
+     - 2 each
+     - TX credits returned by the link layer, in beats, 0 to 2 per cycle
+   * - ``lk_rx_d_valid``, ``lk_rx_d_sop``, ``lk_rx_d_eop``, ``lk_rx_d_vc``, ``lk_rx_d_hdr``, ``lk_rx_d_data``, ``lk_rx_d_be``
+     - in
+     - as TX
+     - RX data lane
+   * - ``lk_rx_h_valid``, ``lk_rx_h_hdr``
+     - in
+     - 1, 128
+     - RX header lane, always VC 0
+   * - ``tl_rx_credit_vc0``, ``tl_rx_credit_vc1``
+     - out
+     - 2 each
+     - RX credits returned by the block, in beats, 0 to 2 per cycle
+   * - ``tl_ready``
+     - out
+     - 1
+     - The block can take traffic (see `Credits and tl_ready`_)
+   * - ``lp_req``
+     - out
+     - 1
+     - Low-power request
+   * - ``lp_ack``
+     - in
+     - 1
+     - The link layer is in its low-power state
+
+AXI4 master (bridge build)
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The bridge build adds ``m_axi_*`` with the same channels and widths as the slave, without ``ruser`` and ``buser``. It is described in `Completer`_.
+
+Requests at AXI
+---------------
+
+A request is supported when it is INCR, has 64 B beats (AxSIZE 6), 1 to 4 beats (AxLEN 0 to 3), a 64 B aligned address, and stays inside one 4 KB page. Anything else completes locally with UNSUPPORTED. A write with more beats than the block buffers (AWLEN up to 255) is still accepted: its W beats are taken and dropped, and B is returned after WLAST. Exclusive accesses are treated as normal accesses and answered OKAY, which AXI defines as an exclusive failure. The cache attributes are ignored and the protection bits travel in the message.
+
+Address decode
+~~~~~~~~~~~~~~
+
+The aperture starts at ``APERTURE_BASE`` and holds 1,024 windows of 2\ :sup:`WINDOW_SHIFT` bytes. For an address A:
+
+* offset = A - APERTURE_BASE, and A is outside the aperture when A < APERTURE_BASE or offset >> WINDOW_SHIFT >= 1,024,
+* the window is offset >> WINDOW_SHIFT, and the address map entry of that window gives a valid bit and a 10-bit destination node,
+* the message address is the offset inside the window, offset & (2\ :sup:`WINDOW_SHIFT` - 1).
+
+A request outside the aperture, or on a map entry that is not valid, completes locally with DECODE. For example, with APERTURE_BASE = 0x40_0000_0000 and WINDOW_SHIFT = 30, address 0x40_8000_0040 is window 2 at offset 0x4000_0040 - 0x4000_0000 = 0x40 inside it.
+
+Traffic class
+~~~~~~~~~~~~~
+
+Each AXI ID has a 2-bit traffic class in the class table. Every request on one ID uses that ID's class, so an abort never waits behind an earlier same-ID request with a longer timeout. Software changes a class only while the ID has no request in flight. The class selects the timeout (see `Timeouts`_) and travels in the message.
+
+Ordering at AXI
+~~~~~~~~~~~~~~~
+
+Responses on one ID are returned in request order, reads and writes separately, as AXI requires. Responses on different IDs, and a read and a write on the same ID, may be returned in any order. A local completion (UNSUPPORTED, DECODE, DEST_FAILED, TAGS_QUARANTINED) keeps its place in its ID's order like any other request. Every accepted request completes exactly once. A read returns exactly AxLEN+1 beats even when it fails. The data of a failed read is not meaningful.
+
+Errors at AXI
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Code (RUSER, BUSER)
+     - Value
+     - RRESP, BRESP
+   * - Success
+     - NONE
+     - 0
+     - OKAY
+   * - Unsupported request
+     - UNSUPPORTED
+     - 1
+     - SLVERR
+   * - Outside the aperture or invalid map entry
+     - DECODE
+     - 2
+     - DECERR
+   * - Destination FAILED or DRAINING when the request is looked up or allocated
+     - DEST_FAILED
+     - 3
+     - SLVERR
+   * - Every tag in use is quarantined
+     - TAGS_QUARANTINED
+     - 4
+     - SLVERR
+   * - Aborted before it was sent (timeout, destination failure)
+     - NOT_SENT
+     - 5
+     - SLVERR
+   * - Read timed out
+     - READ_TIMEOUT
+     - 6
+     - SLVERR
+   * - Write timed out, outcome unknown
+     - WRITE_UNKNOWN
+     - 7
+     - SLVERR
+   * - Read aborted because its destination failed
+     - DEST_ABORT_READ
+     - 8
+     - SLVERR
+   * - Write aborted because its destination failed, outcome unknown
+     - DEST_ABORT_WRITE_UNKNOWN
+     - 9
+     - SLVERR
+   * - Remote memory returned SLVERR
+     - REMOTE_SLVERR
+     - 10
+     - SLVERR
+   * - Remote memory returned DECERR
+     - REMOTE_DECERR
+     - 11
+     - DECERR
+   * - Remote completer timed out locally (a write's outcome is unknown)
+     - REMOTE_TIMEOUT
+     - 12
+     - SLVERR
+
+A request that was sent and then aborted (codes 6 to 9) may still have been performed at the destination. A request reported NOT_SENT was never sent.
+
+Link messages
+-------------
+
+Message header
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 2:0
+     - type
+     - 0 read request, 1 write request, 2 drain marker, 4 read response, 5 write response, 6 drain answer; other values are malformed
+   * - 11:3
+     - tag
+     - Link tag, 0 to 511
+   * - 15:12
+     - gen
+     - Generation of the tag, echoed in the response
+   * - 19:16
+     - session
+     - Session value, echoed in the response
+   * - 29:20
+     - src
+     - Source node
+   * - 39:30
+     - dst
+     - Destination node
+   * - 41:40
+     - class
+     - Traffic class of the request
+   * - 43:42
+     - len
+     - Beats of the request minus one
+   * - 45:44
+     - status
+     - In responses: 0 OKAY, 1 SLVERR, 2 DECERR, 3 completer timeout; 0 in requests
+   * - 47:46
+     - marker
+     - Drain marker number, echoed in the drain answer
+   * - 50:48
+     - prot
+     - AXI protection bits of the request
+   * - 63:51
+     - reserved
+     - Sent as zero, ignored on receipt
+   * - 127:64
+     - addr
+     - Offset inside the destination's window (requests), zero in responses
+
+A response echoes tag, gen, session, class and len of its request, has src set to the responder and dst to the requester.
+
+Messages, lanes and virtual channels
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Message
+     - VC
+     - Lane
+     - Beats
+   * - Read request
+     - 0
+     - header
+     - 1
+   * - Write request
+     - 0
+     - data
+     - len+1, header and data beat 0 on the first beat
+   * - Drain marker
+     - 0
+     - header
+     - 1
+   * - Read response
+     - 1
+     - data
+     - len+1, or 1 without data when status is not OKAY
+   * - Write response
+     - 1
+     - data
+     - 1
+   * - Drain answer
+     - 1
+     - data
+     - 1
+
+Messages never interleave on a lane. Order within a VC is the order of first beats, and within one cycle the data lane comes first. VC 0 carries requests and drain markers and VC 1 responses and drain answers, so responses never wait behind requests.
+
+Credits and tl_ready
+~~~~~~~~~~~~~~~~~~~~
+
+Credits are counted in beats per VC. A message starts only when its VC holds credits for all its beats, and a header-lane message costs one VC 0 credit. The link layer returns TX credits on ``lk_tx_credit_vc0`` and ``lk_tx_credit_vc1``, and the block returns one RX credit per beat it has consumed on ``tl_rx_credit_vc0`` and ``tl_rx_credit_vc1``. The link layer never sends more beats than it holds credits for, so the RX lanes have no ready signal. The block's receive depths are 32 beats on VC 0 and 64 beats on VC 1.
+
+``tl_ready`` is low in reset and until the block can take traffic. While it is low the link layer clears its credit state for this port, sends nothing to it and drops any credit the block returns. When it rises the block returns its full receive depth as credits (two per cycle per VC) and holds no TX credits, and the link layer returns its own receive depth to the block the same way. A reset therefore never leaves stale credits on either side.
+
+Tags, generations and sessions
+------------------------------
+
+Every link request holds one of 512 tags from allocation until its response or abort has been returned on AXI. Each tag has a 4-bit generation that is incremented on every allocation and carried in the request. Free tags are handed out in FIFO order, so a tag is reused only after every other free tag.
+
+The session is a 4-bit value that software writes after every reset. It is put into every request at send time and must be echoed in every response. Link requests are not sent while the session is invalid. Software must write a value that differs from the one used before the reset, and must not reuse a session value until every destination used under it has since answered a drain marker, because generations restart at reset.
+
+A response is claimed when its tag is outstanding, its gen and session match, its source is the request's destination, and its type and length fit the request (a read OKAY has len+1 beats and the request's len, an error read response has one beat, a write response one beat). Every other response is dropped whole and counted:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Response to
+     - Outcome
+     - Counter
+   * - Outstanding tag, all fields match
+     - claimed, returned on AXI
+     - claimed
+   * - Quarantined tag, gen, session and source match
+     - late: the tag leaves quarantine, the data is dropped
+     - late
+   * - Gen or session differs
+     - dropped
+     - stale
+   * - Gen and session match, tag neither outstanding nor quarantined
+     - dropped
+     - duplicate
+   * - Type, length or source does not fit, or an unknown type
+     - dropped
+     - malformed
+
+A tag whose request was aborted after it was sent is quarantined: it is not reused until its late response arrives or its destination has drained. When every tag in use is quarantined and the free list is empty, nothing comes back until a late response or a drain, so new link requests complete at once with TAGS_QUARANTINED and the interrupt status bit is set. While any tag is still pending or outstanding, a new request instead waits for a tag, because such a tag comes back within 1.25T.
+
+Timeouts
+--------
+
+A global timebase ticks every TIMEBASE_DIV cycles, and each traffic class has an epoch of E = EPOCH_TICKS[class] x TIMEBASE_DIV cycles. Its timeout is T = 32E. A request that gets no response completes with an error between T and 1.25T after it was allocated, provided the master accepts responses. E must be at least 105 cycles, so the smallest T is 3,360 cycles (about 10 us at 333 MHz), and the largest programmable T is about 1 s at TIMEBASE_DIV = 65,535 with a suitable EPOCH_TICKS. Changing TIMEBASE_DIV or EPOCH_TICKS while requests are in flight changes their deadlines.
+
+A request that times out before it was sent (no credit or no session) completes with NOT_SENT. One that times out after it was sent completes with READ_TIMEOUT or WRITE_UNKNOWN, adds a strike to its destination and writes an error log record.
+
+Destination health
+------------------
+
+Each destination node is HEALTHY, SUSPECT, FAILED or DRAINING and has a 4-bit strike counter. A successful timeout adds a strike and a claimed response clears the destination's strikes. At SUSPECT_THRESHOLD strikes the destination becomes SUSPECT (status and interrupt only) and at FAIL_THRESHOLD strikes it becomes FAILED. Software can force FAILED through the destination command register.
+
+When a destination becomes FAILED, every request it holds completes on AXI: pending requests with NOT_SENT and outstanding ones with DEST_ABORT_READ or DEST_ABORT_WRITE_UNKNOWN (then quarantined). With 512 64 B requests outstanding to it, all complete within 1,500 cycles. New requests to a FAILED or DRAINING destination complete at once with DEST_FAILED. One error log record is written per failure, not one per aborted request.
+
+Software starts a drain on a FAILED destination once its abort walk has finished (the status register shows it). The destination becomes DRAINING and a drain marker is sent behind every earlier request. Up to four drains can be in flight. The drain answer, which the completer sends only after every earlier request from this source has been answered, releases the destination's quarantined tags, and the destination returns to HEALTHY with no strikes once they are all released. A drain that gets no answer within DRAIN_TIMEOUT ticks returns the destination to FAILED, is logged and raises an interrupt. Late responses that arrive while a destination is DRAINING release their own tags as usual.
+
+Completer
+---------
+
+In the bridge build, inbound requests on VC 0 go to the AXI4 master. The master address is LOCAL_BASE plus the message address, the AXI ID is the low eight bits of the source node, the length is the message's, and the size is 64 B. One source's requests therefore reach local memory in the order they were sent, and each response goes back as one VC 1 message with the request's tag, gen, session, class and len. Up to 256 requests are in flight. When none can be taken, VC 0 credits are held back, which stalls only requests.
+
+A request that gets no local response within its local timeout (33 epochs of LOCAL_EPOCH_TICKS ticks) is answered with status 3, which the requester reports as REMOTE_TIMEOUT. Its late local response is dropped when it arrives. A drain marker is answered once every request from the marker's source that arrived before it has been answered, and the answer goes out behind those responses. The requester build drops inbound VC 0 messages and counts them.
+
+Low power
+---------
+
+When no tag is pending, outstanding or quarantined, every queue is empty, no drain is in flight and the completer is idle, for IDLE_CYCLES consecutive cycles, the block raises ``lp_req``. The link layer raises ``lp_ack`` once it is in its low-power state. The handshake has four phases: ``lp_req`` falls only after ``lp_ack`` has risen, and nothing is sent until ``lp_ack`` has fallen again. Nothing is allocated or sent while ``lp_req`` is high. Any AXI request, RX beat, busy completer slot or waiting TX message makes the block drop ``lp_req``. The link layer can also leave on its own by dropping ``lp_ack``, after which ``lp_req`` falls too. An inbound request that arrives in any cycle of the handshake is answered once ``lp_ack`` has fallen.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Shared resource
+     - Outcome
+   * - One AXI ID, reads
+     - Returned in request order, whatever order the responses arrive in
+   * - One AXI ID, writes
+     - B responses in request order
+   * - One AXI ID, a read and a write
+     - Free order
+   * - One address, two requests on different IDs
+     - Free order, both at the destination and at AXI. The block does not order requests by address.
+   * - One address, two requests on one ID
+     - Sent in request order on VC 0 and performed in that order by the completer, because the link keeps order per VC and the completer's master uses one ID per source
+   * - One tag, a response and a timeout in the same cycle
+     - The response wins and the timeout is dropped
+   * - One tag, the send and an abort in the same cycle
+     - The send wins and the abort then quarantines the tag, reporting the timeout or abort code of a sent request
+   * - One tag, a late response and a drain release
+     - Whichever comes first releases the tag, the other is dropped
+   * - One destination, a request looked up while it fails
+     - A request allocated before the failure is aborted by the failure. One allocated after it completes with DEST_FAILED.
+   * - One destination, its strike and its clear in the same cycle
+     - The clear wins
+   * - One timer word, an allocation and the sweep in the same cycle
+     - The sweep sees the new entry
+   * - One map entry, an APB write and a request
+     - The request sees the old or the new entry, whichever the pipeline reaches first
+
+Registers
+---------
+
+.. include:: registers.rst
