@@ -8,7 +8,7 @@ There are two builds. The requester build (``atl_requester_top``) has the AXI4 s
 Clock and reset
 ---------------
 
-The block has one clock (``clk``, 333 MHz in the reference flow) and one synchronous active-low reset (``rst_n``), so a reset always covers the whole block. A reset returns every tag to free with generation 0, every destination to healthy, every queue to empty, the counters and the error log to zero, and the session to invalid. RAM contents are not reset and never need to be.
+The block has one clock (``clk``, 333 MHz in the reference flow) and one synchronous active-low reset (``rst_n``), so a reset always covers the whole block. A reset returns every tag to free with generation 0, every destination to healthy, every queue to empty, the counters and the error log to zero, and the session to invalid. RAM contents are not reset and never need to be. Every address map entry reads as not valid after reset, so every request completes with DECODE until software has written the map.
 
 While ``rst_n`` is low no port accepts a transfer: ``s_axi_arready``, ``s_axi_awready``, ``s_axi_wready``, ``apb_pready`` and ``tl_ready`` are low, no credit is returned and no message is sent. An AXI request in the first cycle after reset is accepted. A link request then waits in the table (pending, with its timer running) until software has written a session.
 
@@ -319,7 +319,9 @@ Credits and tl_ready
 
 Credits are counted in beats per VC. A message starts only when its VC holds credits for all its beats, and a header-lane message costs one VC 0 credit. The link layer returns TX credits on ``lk_tx_credit_vc0`` and ``lk_tx_credit_vc1``, and the block returns one RX credit per beat it has consumed on ``tl_rx_credit_vc0`` and ``tl_rx_credit_vc1``. The link layer never sends more beats than it holds credits for, so the RX lanes have no ready signal. The block's receive depths are 32 beats on VC 0 and 64 beats on VC 1.
 
-``tl_ready`` is low in reset and until the block can take traffic. While it is low the link layer clears its credit state for this port, sends nothing to it and drops any credit the block returns. When it rises the block returns its full receive depth as credits (two per cycle per VC) and holds no TX credits, and the link layer returns its own receive depth to the block the same way. A reset therefore never leaves stale credits on either side.
+The block keeps one VC 0 credit back from data-lane writes so that a read request can start on the header lane in the same cycle. A write therefore starts when VC 0 holds its beats plus one. The link layer must advertise at least 6 VC 0 credits and 4 VC 1 credits, or a 4-beat write or response could never start.
+
+``tl_ready`` is low in reset and rises in the first cycle after it. While it is low the link layer clears its credit state for this port, sends nothing to it and drops any credit the block returns. When it rises the block returns its full receive depth as credits (two per cycle per VC) and holds no TX credits, and the link layer returns its own receive depth to the block the same way. A reset therefore never leaves stale credits on either side.
 
 Tags, generations and sessions
 ------------------------------
@@ -375,12 +377,12 @@ Completer
 
 In the bridge build, inbound requests on VC 0 go to the AXI4 master. The master address is LOCAL_BASE plus the message address, the AXI ID is the low eight bits of the source node, the length is the message's, and the size is 64 B. One source's requests therefore reach local memory in the order they were sent, and each response goes back as one VC 1 message with the request's tag, gen, session, class and len. Up to 256 requests are in flight. When none can be taken, VC 0 credits are held back, which stalls only requests.
 
-A request that gets no local response within its local timeout (33 epochs of LOCAL_EPOCH_TICKS ticks) is answered with status 3, which the requester reports as REMOTE_TIMEOUT. Its late local response is dropped when it arrives. A drain marker is answered once every request from the marker's source that arrived before it has been answered, and the answer goes out behind those responses. The requester build drops inbound VC 0 messages and counts them.
+A request that gets no local response within its local timeout (33 epochs of LOCAL_EPOCH_TICKS ticks, where an epoch must be at least 16 cycles) is answered with status 3, which the requester reports as REMOTE_TIMEOUT. Its late local response is dropped when it arrives. A drain marker is answered once every request from the marker's source that arrived before it has been answered, and the answer goes out behind those responses. The requester build drops inbound VC 0 messages and counts them.
 
 Low power
 ---------
 
-When no tag is pending, outstanding or quarantined, every queue is empty, no drain is in flight and the completer is idle, for IDLE_CYCLES consecutive cycles, the block raises ``lp_req``. The link layer raises ``lp_ack`` once it is in its low-power state. The handshake has four phases: ``lp_req`` falls only after ``lp_ack`` has risen, and nothing is sent until ``lp_ack`` has fallen again. Nothing is allocated or sent while ``lp_req`` is high. Any AXI request, RX beat, busy completer slot or waiting TX message makes the block drop ``lp_req``. The link layer can also leave on its own by dropping ``lp_ack``, after which ``lp_req`` falls too. An inbound request that arrives in any cycle of the handshake is answered once ``lp_ack`` has fallen.
+When no tag is pending, outstanding or quarantined, every queue is empty, no drain is in flight and the completer is idle, for IDLE_CYCLES consecutive cycles, the block raises ``lp_req``. IDLE_CYCLES = 0 keeps the block out of low power. The link layer raises ``lp_ack`` once it is in its low-power state. The handshake has four phases: ``lp_req`` falls only after ``lp_ack`` has risen, and nothing is sent until ``lp_ack`` has fallen again. Nothing is allocated or sent while ``lp_req`` is high. Any AXI request, RX beat, busy completer slot or waiting TX message makes the block drop ``lp_req``. The link layer can also leave on its own by dropping ``lp_ack``, after which ``lp_req`` falls too. An inbound request that arrives in any cycle of the handshake is answered once ``lp_ack`` has fallen.
 
 Where requests meet
 -------------------
