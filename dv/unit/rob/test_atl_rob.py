@@ -1,0 +1,255 @@
+"""Unit tests of atl_rob against the model in rob_model.py."""
+
+import cocotb
+
+from rob_env import (
+    NUM_TAGS,
+    SRC_LANE0,
+    SRC_LANE1,
+    SRC_LOCAL,
+    SRC_MATCH,
+    SRC_TX_ABORT,
+    Request,
+    RobEnv,
+)
+from rob_model import (
+    ERR_DECODE,
+    ERR_DEST_ABORT_READ,
+    ERR_NONE,
+    ERR_NOT_SENT,
+    ERR_READ_TIMEOUT,
+    ERR_REMOTE_SLVERR,
+    ERR_UNSUPPORTED,
+    ERR_WRITE_UNKNOWN,
+    ModelError,
+)
+
+# An aborted read's error must be out within this many cycles of its abort
+PRIORITY_BOUND = 520
+
+
+def check(cond, message):
+    if not cond:
+        raise ModelError(message)
+
+
+async def random_traffic(env, requests, ids, rate=0.8, **kwargs):
+    sent = 0
+    while sent < requests:
+        if len(env.append_q) < 4 and env.rng.random() < rate:
+            env.submit(env.random_request(ids, **kwargs))
+            sent += 1
+        await env.step()
+    await env.drain()
+
+
+@cocotb.test()
+async def test_order_one_id(dut):
+    """Completions out of order on one ID leave in append order, reads and writes apart."""
+    env = RobEnv(dut, seed=1)
+    await env.start()
+    a = env.submit(Request(3, False, 1, False, SRC_MATCH, ERR_NONE, 30))
+    b = env.submit(Request(3, False, 4, False, SRC_MATCH, ERR_NONE, 40))
+    w1 = env.submit(Request(3, True, 1, False, SRC_MATCH, ERR_NONE, 25))
+    c = env.submit(Request(3, False, 2, False, SRC_MATCH, ERR_NONE, 5))
+    w2 = env.submit(Request(3, True, 1, False, SRC_LANE1, ERR_WRITE_UNKNOWN, 3))
+    loc = env.submit(Request(3, False, 3, True, SRC_LOCAL, ERR_DECODE, 0))
+    other = env.submit(Request(4, False, 2, False, SRC_MATCH, ERR_NONE, 3))
+    await env.drain()
+    check(a.finish_cycle < b.finish_cycle < c.finish_cycle < loc.finish_cycle,
+          "read order on ID 3 broken")
+    check(w1.finish_cycle < w2.finish_cycle, "write order on ID 3 broken")
+    check(other.finish_cycle < a.finish_cycle, "ID 4 waited behind ID 3")
+    await env.check_local_pool()
+
+
+@cocotb.test()
+async def test_local_same_cycle(dut):
+    """Local completions in the cycle of their append, back to back on one and many IDs."""
+    env = RobEnv(dut, seed=2)
+    await env.start()
+    for i in range(200):
+        write = i % 3 == 0
+        beats = 1 if write else 1 + i % 4
+        env.submit(Request(i % 2 if i < 100 else i % 37, write, beats, True, SRC_LOCAL,
+                           ERR_UNSUPPORTED if i % 2 else ERR_DECODE, 0))
+    await env.drain()
+    await env.check_local_pool()
+
+
+@cocotb.test()
+async def test_random_many_ids(dut):
+    """Random traffic on all IDs from every source, with R and B backpressure."""
+    env = RobEnv(dut, seed=11)
+    await env.start()
+    env.p_rready = 0.7
+    env.p_bready = 0.6
+    await random_traffic(env, 3000, list(range(256)))
+    await env.check_local_pool()
+
+
+@cocotb.test()
+async def test_random_one_id(dut):
+    """Random traffic on one ID, so every token waits on the one before it."""
+    env = RobEnv(dut, seed=12)
+    await env.start()
+    env.p_rready = 0.8
+    env.p_bready = 0.8
+    await random_traffic(env, 2000, [5], rate=0.9)
+    await env.check_local_pool()
+
+
+@cocotb.test()
+async def test_random_few_ids_aborts(dut):
+    """Heavy aborts and remote errors on four IDs, short delays, light backpressure."""
+    env = RobEnv(dut, seed=13)
+    await env.start()
+    env.p_rready = 0.9
+    env.p_bready = 0.5
+    await random_traffic(env, 2500, [0, 1, 2, 255], rate=1.0, p_abort=0.4, p_remote=0.2,
+                         p_local=0.15, max_delay=12)
+    await env.check_local_pool()
+
+
+@cocotb.test()
+async def test_random_long_delays(dut):
+    """Long and spread completion delays keep hundreds of tags and most slots in use."""
+    env = RobEnv(dut, seed=14)
+    await env.start()
+    env.p_rready = 0.95
+    await random_traffic(env, 3000, list(range(16)), rate=1.0, max_delay=600, p_write=0.2)
+    await env.check_local_pool()
+
+
+async def full_rate(env, ids, count):
+    env.match_in_order = True
+    env.match_with_last = True
+    for i in range(count):
+        env.submit(Request(ids[i % len(ids)], False, 1, False, SRC_MATCH, ERR_NONE, 60))
+    await env.drain()
+    cycles = env.r_accept_cycles
+    span = cycles[-1] - cycles[0] + 1
+    return len(cycles), span
+
+
+@cocotb.test()
+async def test_full_rate_one_id(dut):
+    """64 B reads on one ID return at one per cycle."""
+    env = RobEnv(dut, seed=21)
+    await env.start()
+    beats, span = await full_rate(env, [9], 480)
+    dut._log.info("one ID: %d beats in %d cycles (%.3f per cycle)", beats, span, beats / span)
+    check(beats == 480, "beat count")
+    check(span == beats, f"one ID: {beats} beats took {span} cycles")
+
+
+@cocotb.test()
+async def test_full_rate_many_ids(dut):
+    """64 B reads spread over many IDs return at one per cycle."""
+    env = RobEnv(dut, seed=22)
+    await env.start()
+    beats, span = await full_rate(env, list(range(0, 256, 3)), 480)
+    dut._log.info("many IDs: %d beats in %d cycles (%.3f per cycle)", beats, span,
+                  beats / span)
+    check(span == beats, f"many IDs: {beats} beats took {span} cycles")
+
+
+@cocotb.test()
+async def test_priority_ahead_of_abort(dut):
+    """An aborted read and the ready read ahead of it overtake a full ready set."""
+    env = RobEnv(dut, seed=31)
+    await env.start()
+    env.p_rready = 0.0
+    for i in range(120):
+        env.submit(Request(1 + i, False, 4, False, SRC_MATCH, ERR_NONE, 5))
+    for i in range(60):
+        env.submit(Request(1 + i, False, 8, True, SRC_LOCAL, ERR_UNSUPPORTED, 0, axi_len=7))
+    ahead = env.submit(Request(200, False, 1, False, SRC_MATCH, ERR_NONE, 5))
+    aborted = env.submit(Request(200, False, 4, False, SRC_LANE0, ERR_READ_TIMEOUT, None))
+    behind = env.submit(Request(200, False, 2, False, SRC_MATCH, ERR_NONE, 5))
+    while env.append_q or env.match_msgs or env.match_cur is not None:
+        await env.step()
+    await env.run(20)
+    env.release(aborted)
+    while aborted.complete_cycle is None:
+        await env.step()
+    env.p_rready = 1.0
+    await env.drain()
+    latency = aborted.finish_cycle - aborted.complete_cycle
+    dut._log.info("aborted read out %d cycles after its abort, %d beats were waiting",
+                  latency, 120 * 4 + 60 * 8 + 1 + 4 + 2)
+    check(ahead.finish_cycle < aborted.finish_cycle, "read ahead of the abort came later")
+    check(latency <= PRIORITY_BOUND, f"aborted read took {latency} cycles")
+
+
+@cocotb.test()
+async def test_priority_preempts_walk(dut):
+    """A walk down a long done list on one ID gives way to an aborted read on another."""
+    env = RobEnv(dut, seed=32)
+    await env.start()
+    env.p_rready = 0.0
+    for i in range(300):
+        env.submit(Request(7, False, 1, False, SRC_MATCH, ERR_NONE, 5))
+        if i % 5 == 0:
+            env.submit(Request(7, False, 8, True, SRC_LOCAL, ERR_UNSUPPORTED, 0, axi_len=7))
+    aborted = env.submit(Request(9, False, 4, False, SRC_LANE0, ERR_DEST_ABORT_READ, None))
+    while env.append_q or env.match_msgs or env.match_cur is not None:
+        await env.step()
+    env.p_rready = 1.0
+    await env.run(40)
+    env.release(aborted)
+    while aborted.complete_cycle is None:
+        await env.step()
+    await env.drain()
+    latency = aborted.finish_cycle - aborted.complete_cycle
+    dut._log.info("aborted read out %d cycles after its abort during a walk", latency)
+    check(latency <= PRIORITY_BOUND, f"walk held the aborted read for {latency} cycles")
+
+
+@cocotb.test()
+async def test_abort_sources(dut):
+    """Every abort source, priority completions mixed with normal ones on shared IDs."""
+    env = RobEnv(dut, seed=33)
+    await env.start()
+    env.p_rready = 0.5
+    env.p_bready = 0.5
+    for i in range(400):
+        axi_id = i % 6
+        kind = i % 5
+        if kind == 0:
+            env.submit(Request(axi_id, False, 1 + i % 4, False, SRC_LANE0, ERR_READ_TIMEOUT,
+                               1 + i % 17))
+        elif kind == 1:
+            env.submit(Request(axi_id, True, 1, False, SRC_LANE1, ERR_WRITE_UNKNOWN, 1 + i % 13))
+        elif kind == 2:
+            env.submit(Request(axi_id, i % 2 == 0, 1, False, SRC_TX_ABORT, ERR_NOT_SENT,
+                               1 + i % 7))
+        elif kind == 3:
+            env.submit(Request(axi_id, False, 2, False, SRC_MATCH, ERR_REMOTE_SLVERR, 3 + i % 11))
+        else:
+            env.submit(Request(axi_id, False, 4, False, SRC_MATCH, ERR_NONE, 3 + i % 23))
+    await env.drain()
+    await env.check_local_pool()
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset with traffic in flight, then an append in the first cycle after it."""
+    env = RobEnv(dut, seed=41)
+    await env.start()
+    env.p_rready = 0.7
+    env.p_bready = 0.7
+    for _ in range(400):
+        if len(env.append_q) < 4:
+            env.submit(env.random_request(list(range(8))))
+        await env.step()
+    await env.reset(5)
+    first = env.submit(Request(2, False, 4, False, SRC_MATCH, ERR_NONE, 3))
+    local = env.submit(Request(2, True, 1, True, SRC_LOCAL, ERR_DECODE, 0))
+    await env.step()
+    check(first.append_cycle == env.cycle, "append refused in the first cycle after reset")
+    check(first.token == 0, f"first tag after reset {first.token}")
+    await env.step()
+    check(local.token == NUM_TAGS, f"first local token after reset {local.token}")
+    await random_traffic(env, 800, list(range(8)))
+    await env.check_local_pool()

@@ -1,0 +1,271 @@
+// Assertions on the reorder buffer, bound to atl_rob
+module atl_rob_chk #(
+    parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
+    parameter int unsigned ID_W = atl_pkg::AXI_ID_W,
+    parameter int unsigned DATA_W = atl_pkg::DATA_W,
+    parameter int unsigned NUM_SLOTS = atl_pkg::NUM_SLOTS,
+    localparam int unsigned TAG_W = $clog2(NUM_TAGS),
+    localparam int unsigned TOKEN_W = TAG_W + 1,
+    localparam int unsigned NUM_LOCAL = NUM_TAGS / 8,
+    localparam int unsigned LOCAL_W = (NUM_LOCAL > 1) ? $clog2(NUM_LOCAL) : 1,
+    localparam int unsigned NUM_TOKENS = NUM_TAGS + NUM_LOCAL,
+    localparam int unsigned RSV_W = TAG_W + 1,
+    localparam int unsigned SLOT_W = $clog2(NUM_SLOTS),
+    localparam int unsigned FREE_CNT_W = $clog2(NUM_SLOTS + 3),
+    localparam int unsigned NUM_CPL = 5
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // AXI R and B
+    input logic                      r_valid,
+    input logic                      r_ready,
+    input logic [          ID_W-1:0] r_id,
+    input logic [        DATA_W-1:0] r_data,
+    input logic [               1:0] r_resp,
+    input logic [atl_pkg::ERR_W-1:0] r_user,
+    input logic                      r_last,
+    input logic                      b_valid,
+    input logic                      b_ready,
+    input logic [          ID_W-1:0] b_id,
+    input logic [               1:0] b_resp,
+    input logic [atl_pkg::ERR_W-1:0] b_user,
+
+    // Allocation
+    input logic                 append_valid,
+    input logic [  TOKEN_W-1:0] append_token,
+    input logic [NUM_LOCAL-1:0] local_free,
+    input logic                 app_valid_q,
+    input logic [  TOKEN_W-1:0] app_token_q,
+
+    // Completions and readiness
+    input logic [NUM_CPL-1:0]              cpl_valid_q,
+    input logic [NUM_CPL-1:0][TOKEN_W-1:0] cpl_token_q,
+    input logic [NUM_CPL-1:0]              cpl_head,
+    input logic [        1:0]              cand_valid,
+    input logic [        1:0][TOKEN_W-1:0] cand_token,
+    input logic [        1:0]              cand_popped,
+    input logic [        1:0]              cand_done,
+    input logic [        1:0]              stop_ready,
+    input logic [        1:0]              take,
+
+    // Returns
+    input logic               r_done_valid,
+    input logic [TOKEN_W-1:0] r_done_token,
+    input logic               b_done_valid,
+    input logic [TOKEN_W-1:0] b_done_token,
+    input logic               ret_valid,
+    input logic [  TAG_W-1:0] ret_tag,
+
+    // Reservation and slots
+    input logic [     RSV_W-1:0] rsv_q,
+    input logic [     RSV_W-1:0] rsv_take,
+    input logic                  beat_valid,
+    input logic                  slot_avail,
+    input logic [FREE_CNT_W-1:0] slot_queued,
+    input logic [      SLOT_W:0] slot_init
+);
+
+  logic [NUM_TOKENS-1:0] allocated_q;
+  logic [NUM_TOKENS-1:0] completed_q;
+  logic [NUM_TOKENS-1:0] served_q;
+  logic [NUM_TOKENS-1:0] ret_owed_q;
+  logic [NUM_TOKENS-1:0] serve_event;
+  logic [NUM_TOKENS-1:0] complete_event;
+  logic [NUM_TOKENS-1:0] finish_event;
+  logic serve_twice;
+  logic complete_twice;
+  logic complete_unallocated;
+  logic popped_unserved;
+  logic ret_unowed;
+
+  // Shadow of each token's life
+  always_comb begin
+    serve_event = '0;
+    complete_event = '0;
+    finish_event = '0;
+    serve_twice = 1'b0;
+    complete_twice = 1'b0;
+    complete_unallocated = 1'b0;
+    popped_unserved = 1'b0;
+    for (int i = 0; i < NUM_CPL; i++) begin
+      if (cpl_valid_q[i]) begin
+        if (complete_event[cpl_token_q[i]] || completed_q[cpl_token_q[i]]) begin
+          complete_twice = 1'b1;
+        end
+        if (!allocated_q[cpl_token_q[i]]) begin
+          complete_unallocated = 1'b1;
+        end
+        complete_event[cpl_token_q[i]] = 1'b1;
+        if (cpl_head[i]) begin
+          if (serve_event[cpl_token_q[i]] || served_q[cpl_token_q[i]]) begin
+            serve_twice = 1'b1;
+          end
+          serve_event[cpl_token_q[i]] = 1'b1;
+        end
+      end
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      if (stop_ready[ch] || (take[ch] && !cand_popped[ch])) begin
+        if (serve_event[cand_token[ch]] || served_q[cand_token[ch]]) begin
+          serve_twice = 1'b1;
+        end
+        serve_event[cand_token[ch]] = 1'b1;
+      end
+      if (take[ch] && cand_popped[ch] && !served_q[cand_token[ch]]) begin
+        popped_unserved = 1'b1;
+      end
+    end
+    if (r_done_valid) begin
+      finish_event[r_done_token] = 1'b1;
+    end
+    if (b_done_valid) begin
+      finish_event[b_done_token] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      allocated_q <= '0;
+      completed_q <= '0;
+      served_q <= '0;
+    end else begin
+      allocated_q <= allocated_q & ~finish_event;
+      if (app_valid_q) begin
+        allocated_q[app_token_q] <= 1'b1;
+      end
+      completed_q <= (completed_q | complete_event) & ~finish_event;
+      served_q <= (served_q | serve_event) & ~finish_event;
+    end
+  end
+
+  assign ret_unowed = ret_valid && !ret_owed_q[TOKEN_W'(ret_tag)];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ret_owed_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TAGS; t++) begin
+        if (finish_event[t] || (ret_valid && ret_tag == TAG_W'(t))) begin
+          ret_owed_q[t] <= finish_event[t];
+        end
+      end
+    end
+  end
+
+  // AXI handshakes
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) r_valid && !r_ready |=> r_valid && $stable(
+      {r_id, r_data, r_resp, r_user, r_last}
+  ));
+
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) b_valid && !b_ready |=> b_valid && $stable(
+      {b_id, b_resp, b_user}
+  ));
+
+  a_no_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !r_valid && !b_valid);
+
+  // Token life
+  a_ready_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !serve_twice);
+
+  a_popped_was_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !popped_unserved);
+
+  a_popped_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid[0] && cand_popped[0] |-> cand_done[0]);
+
+  a_popped_done_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid[1] && cand_popped[1] |-> cand_done[1]);
+
+  a_complete_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !complete_twice);
+
+  a_complete_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) !complete_unallocated);
+
+  a_alloc_free_token :
+  assert property (@(posedge clk) disable iff (!rst_n) app_valid_q |-> !allocated_q[app_token_q]);
+
+  a_finish_allocated_rd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_done_valid |-> allocated_q[r_done_token] && completed_q[r_done_token]);
+
+  a_finish_allocated_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_done_valid |-> allocated_q[b_done_token] && completed_q[b_done_token]);
+
+  a_return_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !ret_unowed);
+
+  a_local_token_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      append_valid && append_token >= TOKEN_W'(NUM_TAGS) |->
+      local_free[LOCAL_W'(append_token-TOKEN_W'(NUM_TAGS))]);
+
+  // Reservation and slot free list
+  a_rsv_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv_take <= rsv_q);
+
+  a_rsv_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) rsv_q <= RSV_W'(NUM_SLOTS));
+
+  a_slot_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> slot_avail);
+
+  a_slot_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(slot_queued) <= 32'(slot_init));
+
+endmodule
+
+bind atl_rob atl_rob_chk #(
+    .NUM_TAGS (NUM_TAGS),
+    .ID_W     (ID_W),
+    .DATA_W   (DATA_W),
+    .NUM_SLOTS(NUM_SLOTS)
+) u_atl_rob_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .r_valid     (r_valid),
+    .r_ready     (r_ready),
+    .r_id        (r_id),
+    .r_data      (r_data),
+    .r_resp      (r_resp),
+    .r_user      (r_user),
+    .r_last      (r_last),
+    .b_valid     (b_valid),
+    .b_ready     (b_ready),
+    .b_id        (b_id),
+    .b_resp      (b_resp),
+    .b_user      (b_user),
+    .append_valid(alloc.append_valid),
+    .append_token(alloc.append_token),
+    .local_free  (local_free_q),
+    .app_valid_q (app_valid_q),
+    .app_token_q (app_token_q),
+    .cpl_valid_q (cpl_valid_q),
+    .cpl_token_q (cpl_token_q),
+    .cpl_head    (cpl_head),
+    .cand_valid  (cand_valid),
+    .cand_token  (cand_token),
+    .cand_popped (cand_popped),
+    .cand_done   (cand_done),
+    .stop_ready  (stop_ready),
+    .take        (take),
+    .r_done_valid(r_done_valid),
+    .r_done_token(r_done_token),
+    .b_done_valid(b_done_valid),
+    .b_done_token(b_done_token),
+    .ret_valid   (ret_valid_q),
+    .ret_tag     (ret_tag_q),
+    .rsv_q       (rsv_q),
+    .rsv_take    (rsv_take),
+    .beat_valid  (rdata.valid),
+    .slot_avail  (slot_avail),
+    .slot_queued (slot_queued),
+    .slot_init   (slot_init)
+);

@@ -1,0 +1,638 @@
+// Reorder buffer: returns completed reads and writes on AXI R and B in per-ID order.
+// Every request appends its token to its ID's list, and completions from the matcher,
+// the abort lanes and ingress mark tokens done in flops. A token becomes ready when it
+// is done at the head of its list, which we decide in one place below, and the read
+// and write walks then stream it and the done tokens behind it at one per cycle.
+module atl_rob #(
+    parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
+    parameter int unsigned ID_W = atl_pkg::AXI_ID_W,
+    parameter int unsigned DATA_W = atl_pkg::DATA_W,
+    parameter int unsigned NUM_SLOTS = atl_pkg::NUM_SLOTS,
+    localparam int unsigned TAG_W = $clog2(NUM_TAGS),
+    localparam int unsigned TOKEN_W = TAG_W + 1,
+    localparam int unsigned NUM_LOCAL = NUM_TAGS / 8,
+    localparam int unsigned LOCAL_W = (NUM_LOCAL > 1) ? $clog2(NUM_LOCAL) : 1,
+    localparam int unsigned NUM_TOKENS = NUM_TAGS + NUM_LOCAL,
+    localparam int unsigned NUM_IDS = 1 << ID_W,
+    localparam int unsigned RSV_W = TAG_W + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    atl_rob_alloc_if.rob alloc,
+    atl_rob_data_if.rob  rdata,
+    atl_cpl_if.rob       cpl_match,
+    atl_cpl_if.rob       cpl_lane0,
+    atl_cpl_if.rob       cpl_lane1,
+    atl_cpl_if.rob       cpl_tx_abort,
+    atl_cpl_if.rob       cpl_local,
+    atl_ret_if.rob       ret,
+    atl_axi_if.slave_rsp axi,
+    atl_pwr_if.rob       pwr
+);
+
+  localparam int unsigned NUM_CPL = 5;
+  localparam int unsigned CPL_MATCH = 0;
+  localparam int unsigned CPL_LANE0 = 1;
+  localparam int unsigned CPL_LANE1 = 2;
+  localparam int unsigned CPL_TX_ABORT = 3;
+  localparam int unsigned CPL_LOCAL = 4;
+  localparam int unsigned CH_RD = 0;
+  localparam int unsigned CH_WR = 1;
+  localparam int unsigned TOKEN_BANK = 64;
+  localparam int unsigned NUM_TOKEN_BANKS = (NUM_TOKENS + TOKEN_BANK - 1) / TOKEN_BANK;
+  localparam int unsigned BEAT_CNT_W = 8;
+  localparam int unsigned RELEASE_DELAY = 2;
+  localparam int unsigned SLOT_W = $clog2(NUM_SLOTS);
+  localparam int unsigned FREE_CNT_W = $clog2(NUM_SLOTS + 3);
+
+  // Append stage
+  logic app_valid_q;
+  logic [TOKEN_W-1:0] app_token_q;
+  logic [ID_W-1:0] app_id_q;
+  logic app_write_q;
+  logic [atl_pkg::LEN_W-1:0] app_len_q;
+  logic [BEAT_CNT_W-1:0] app_axi_len_q;
+  logic app_reserve_q;
+
+  // Completion stage
+  logic [NUM_CPL-1:0] cpl_in_valid;
+  logic [NUM_CPL-1:0][TOKEN_W-1:0] cpl_in_token;
+  atl_pkg::err_code_e cpl_in_code[NUM_CPL];
+  logic [NUM_CPL-1:0] cpl_in_prio;
+  logic [NUM_CPL-1:0] cpl_early_valid_q;
+  logic [NUM_CPL-1:0][TOKEN_W-1:0] cpl_early_token_q;
+  atl_pkg::err_code_e cpl_early_code_q[NUM_CPL];
+  logic [NUM_CPL-1:0] cpl_early_prio_q;
+  logic [NUM_CPL-1:0] cpl_valid_q;
+  logic [NUM_CPL-1:0][TOKEN_W-1:0] cpl_token_q;
+  atl_pkg::err_code_e cpl_code_q[NUM_CPL];
+  logic [NUM_CPL-1:0] cpl_prio_q;
+  logic [NUM_CPL-1:0] cpl_write;
+  logic [NUM_CPL-1:0][ID_W-1:0] cpl_id;
+  logic [NUM_CPL-1:0] cpl_head;
+
+  // Per-token state
+  logic [NUM_TOKENS-1:0] done_q;
+  logic [NUM_TOKENS-1:0] at_head_q;
+  logic [NUM_TOKENS-1:0] done_set;
+  logic [NUM_TOKENS-1:0] done_clr;
+  logic [NUM_TOKENS-1:0] head_set;
+  logic [NUM_TOKENS-1:0] head_clr;
+  logic [ID_W-1:0] id_q[NUM_TOKENS];
+  logic [NUM_TOKENS-1:0] write_q;
+  logic [NUM_TOKENS-1:0] reserve_q;
+  logic [atl_pkg::LEN_W-1:0] len_q[NUM_TOKENS];
+  logic [BEAT_CNT_W-1:0] local_len_q[NUM_LOCAL];
+  atl_pkg::err_code_e code_q[NUM_TOKENS];
+  logic [NUM_TOKENS-1:0] prio_q;
+
+  // Lists and walks, one per channel
+  logic [1:0] list_append;
+  logic [1:0] append_head;
+  logic [1:0][NUM_IDS-1:0] ready_set;
+  logic [1:0][NUM_CPL-1:0] prio_valid;
+  logic [1:0][TOKEN_W-1:0] cand_token;
+  logic [1:0][ID_W-1:0] cand_id;
+  logic [1:0] cand_done;
+  logic [1:0] cand_prio;
+  logic [1:0] engine_ready;
+  logic [1:0] take;
+  logic [1:0] stop;
+  logic [1:0] stop_hit;
+  logic [1:0] stop_ready;
+  logic [1:0] list_busy;
+
+  // Seen only by the bound checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [1:0] cand_valid;
+  logic [1:0] cand_popped;
+  logic [1:0] ready_push;
+  logic slot_avail;
+  logic slot_push;
+  logic [FREE_CNT_W-1:0] slot_queued;
+  logic [SLOT_W:0] slot_init;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Read take attributes
+  logic rd_take_link;
+  logic [BEAT_CNT_W-1:0] rd_take_len;
+  logic [LOCAL_W-1:0] rd_take_local;
+
+  // AXI outputs and returns
+  logic r_valid;
+  logic r_ready;
+  logic r_last;
+  logic [ID_W-1:0] r_id;
+  logic [DATA_W-1:0] r_data;
+  logic [1:0] r_resp;
+  logic [atl_pkg::ERR_W-1:0] r_user;
+  logic b_valid;
+  logic b_ready;
+  logic [ID_W-1:0] b_id;
+  logic [1:0] b_resp;
+  logic [atl_pkg::ERR_W-1:0] b_user;
+  logic r_done_valid;
+  logic [TOKEN_W-1:0] r_done_token;
+  logic b_done_valid;
+  logic [TOKEN_W-1:0] b_done_token;
+  logic r_release;
+  logic r_link;
+  logic b_link;
+  logic r_pend_q;
+  logic [TAG_W-1:0] r_pend_tag_q;
+  logic b_pend_q;
+  logic [TAG_W-1:0] b_pend_tag_q;
+  logic r_ret_valid;
+  logic [TAG_W-1:0] r_ret_tag;
+  logic b_ret_valid;
+  logic [TAG_W-1:0] b_ret_tag;
+  logic grant_r;
+  logic grant_b;
+  logic turn_b_q;
+  logic ret_valid_q;
+  logic [TAG_W-1:0] ret_tag_q;
+
+  // Local tokens, reservation, activity
+  logic [NUM_LOCAL-1:0] local_free_q;
+  logic [LOCAL_W-1:0] local_first;
+  logic append_local;
+  logic [LOCAL_W-1:0] append_local_index;
+  logic r_done_local;
+  logic b_done_local;
+  logic [RSV_W-1:0] rsv_q;
+  logic [RSV_W-1:0] rsv_take;
+  logic [RELEASE_DELAY-1:0] release_q;
+  logic [TOKEN_W:0] inflight_q;
+
+  // Append stage
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      app_valid_q <= 1'b0;
+    end else if (alloc.append_valid || app_valid_q) begin
+      app_valid_q <= alloc.append_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc.append_valid) begin
+      app_token_q   <= alloc.append_token;
+      app_id_q      <= alloc.append_id;
+      app_write_q   <= alloc.append_write;
+      app_len_q     <= alloc.append_len;
+      app_axi_len_q <= alloc.append_axi_len;
+      app_reserve_q <= alloc.append_reserve;
+    end
+  end
+
+  // Completion stage
+  assign cpl_in_valid[CPL_MATCH] = cpl_match.valid;
+  assign cpl_in_token[CPL_MATCH] = cpl_match.token;
+  assign cpl_in_code[CPL_MATCH] = cpl_match.code;
+  assign cpl_in_prio[CPL_MATCH] = cpl_match.priority_return;
+  assign cpl_in_valid[CPL_LANE0] = cpl_lane0.valid;
+  assign cpl_in_token[CPL_LANE0] = cpl_lane0.token;
+  assign cpl_in_code[CPL_LANE0] = cpl_lane0.code;
+  assign cpl_in_prio[CPL_LANE0] = cpl_lane0.priority_return;
+  assign cpl_in_valid[CPL_LANE1] = cpl_lane1.valid;
+  assign cpl_in_token[CPL_LANE1] = cpl_lane1.token;
+  assign cpl_in_code[CPL_LANE1] = cpl_lane1.code;
+  assign cpl_in_prio[CPL_LANE1] = cpl_lane1.priority_return;
+  assign cpl_in_valid[CPL_TX_ABORT] = cpl_tx_abort.valid;
+  assign cpl_in_token[CPL_TX_ABORT] = cpl_tx_abort.token;
+  assign cpl_in_code[CPL_TX_ABORT] = cpl_tx_abort.code;
+  assign cpl_in_prio[CPL_TX_ABORT] = cpl_tx_abort.priority_return;
+  assign cpl_in_valid[CPL_LOCAL] = cpl_local.valid;
+  assign cpl_in_token[CPL_LOCAL] = cpl_local.token;
+  assign cpl_in_code[CPL_LOCAL] = cpl_local.code;
+  assign cpl_in_prio[CPL_LOCAL] = cpl_local.priority_return;
+
+  // Completions pass two registers against the append's one, so a local completion
+  // in the cycle of its append finds the token's list entry and attributes written.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cpl_early_valid_q <= '0;
+      cpl_valid_q <= '0;
+    end else begin
+      if ((|cpl_in_valid) || (|cpl_early_valid_q)) begin
+        cpl_early_valid_q <= cpl_in_valid;
+      end
+      if ((|cpl_early_valid_q) || (|cpl_valid_q)) begin
+        cpl_valid_q <= cpl_early_valid_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < NUM_CPL; i++) begin
+      if (cpl_in_valid[i]) begin
+        cpl_early_token_q[i] <= cpl_in_token[i];
+        cpl_early_code_q[i]  <= cpl_in_code[i];
+        cpl_early_prio_q[i]  <= cpl_in_prio[i];
+      end
+      if (cpl_early_valid_q[i]) begin
+        cpl_token_q[i] <= cpl_early_token_q[i];
+        cpl_code_q[i]  <= cpl_early_code_q[i];
+        cpl_prio_q[i]  <= cpl_early_prio_q[i];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < NUM_CPL; i++) begin
+      cpl_write[i] = write_q[cpl_token_q[i]];
+      cpl_id[i] = id_q[cpl_token_q[i]];
+      cpl_head[i] = at_head_q[cpl_token_q[i]];
+    end
+  end
+
+  // Readiness. A token becomes ready in exactly two ways: it completes while it
+  // waits at the head (done while head), or the walk stops on it because it was
+  // not done or must give way to aborted tokens (head while done). A completion
+  // in the cycle of the stop is forwarded here, or the ID would hang.
+  always_comb begin
+    ready_set = '0;
+    for (int i = 0; i < NUM_CPL; i++) begin
+      if (cpl_valid_q[i] && cpl_head[i]) begin
+        ready_set[cpl_write[i]][cpl_id[i]] = 1'b1;
+      end
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      stop_hit[ch] = 1'b0;
+      for (int i = 0; i < NUM_CPL; i++) begin
+        if (cpl_valid_q[i] && cpl_token_q[i] == cand_token[ch]) begin
+          stop_hit[ch] = 1'b1;
+        end
+      end
+      stop_ready[ch] = stop[ch] & (done_q[cand_token[ch]] | stop_hit[ch]);
+      if (stop_ready[ch]) begin
+        ready_set[ch][cand_id[ch]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NUM_TOKENS; t++) begin
+      done_set[t] = 1'b0;
+      for (int i = 0; i < NUM_CPL; i++) begin
+        if (cpl_valid_q[i] && cpl_token_q[i] == TOKEN_W'(t)) begin
+          done_set[t] = 1'b1;
+        end
+      end
+      head_clr[t] = done_set[t] & at_head_q[t];
+      done_clr[t] = 1'b0;
+      head_set[t] = 1'b0;
+      for (int ch = 0; ch < 2; ch++) begin
+        if (take[ch] && cand_token[ch] == TOKEN_W'(t)) begin
+          done_clr[t] = 1'b1;
+        end
+        if (stop[ch] && !stop_ready[ch] && cand_token[ch] == TOKEN_W'(t)) begin
+          head_set[t] = 1'b1;
+        end
+        if (append_head[ch] && app_token_q == TOKEN_W'(t)) begin
+          head_set[t] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      done_q <= '0;
+      at_head_q <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TOKENS; t++) begin
+        if (done_set[t] || done_clr[t]) begin
+          done_q[t] <= done_set[t];
+        end
+        if (head_set[t] || head_clr[t]) begin
+          at_head_q[t] <= head_set[t];
+        end
+      end
+    end
+  end
+
+  // Token attributes in gated banks
+  for (genvar bank = 0; bank < NUM_TOKEN_BANKS; bank++) begin : g_token_bank
+    localparam int unsigned FIRST = bank * TOKEN_BANK;
+    localparam int unsigned LAST = ((bank + 1) * TOKEN_BANK < NUM_TOKENS) ?
+        (bank + 1) * TOKEN_BANK : NUM_TOKENS;
+
+    logic [LAST-FIRST-1:0] app_en;
+    logic [LAST-FIRST-1:0] cpl_en;
+    atl_pkg::err_code_e cpl_code[LAST-FIRST];
+    logic [LAST-FIRST-1:0] cpl_prio;
+    logic app_clk;
+    logic cpl_clk;
+
+    always_comb begin
+      for (int t = 0; t < LAST - FIRST; t++) begin
+        app_en[t]   = app_valid_q && app_token_q == TOKEN_W'(FIRST + t);
+        cpl_en[t]   = 1'b0;
+        cpl_code[t] = atl_pkg::ERR_NONE;
+        cpl_prio[t] = 1'b0;
+        for (int i = 0; i < NUM_CPL; i++) begin
+          if (cpl_valid_q[i] && cpl_token_q[i] == TOKEN_W'(FIRST + t)) begin
+            cpl_en[t]   = 1'b1;
+            cpl_code[t] = cpl_code_q[i];
+            cpl_prio[t] = cpl_prio_q[i];
+          end
+        end
+      end
+    end
+
+    atl_clock_gate u_app_cg (
+        .clk      (clk),
+        .en       (|app_en),
+        .test_en  (1'b0),
+        .clk_gated(app_clk)
+    );
+
+    atl_clock_gate u_cpl_cg (
+        .clk      (clk),
+        .en       (|cpl_en),
+        .test_en  (1'b0),
+        .clk_gated(cpl_clk)
+    );
+
+    logic [ID_W-1:0] id_bank[LAST-FIRST];
+    logic [LAST-FIRST-1:0] write_bank;
+    logic [LAST-FIRST-1:0] reserve_bank;
+    logic [atl_pkg::LEN_W-1:0] len_bank[LAST-FIRST];
+    atl_pkg::err_code_e code_bank[LAST-FIRST];
+    logic [LAST-FIRST-1:0] prio_bank;
+
+    always_ff @(posedge app_clk) begin
+      for (int t = 0; t < LAST - FIRST; t++) begin
+        if (app_en[t]) begin
+          id_bank[t] <= app_id_q;
+          write_bank[t] <= app_write_q;
+          reserve_bank[t] <= app_reserve_q;
+          len_bank[t] <= app_len_q;
+        end
+      end
+    end
+
+    always_ff @(posedge cpl_clk) begin
+      for (int t = 0; t < LAST - FIRST; t++) begin
+        if (cpl_en[t]) begin
+          code_bank[t] <= cpl_code[t];
+          prio_bank[t] <= cpl_prio[t];
+        end
+      end
+    end
+
+    for (genvar t = 0; t < LAST - FIRST; t++) begin : g_token
+      assign id_q[FIRST+t] = id_bank[t];
+      assign write_q[FIRST+t] = write_bank[t];
+      assign reserve_q[FIRST+t] = reserve_bank[t];
+      assign len_q[FIRST+t] = len_bank[t];
+      assign code_q[FIRST+t] = code_bank[t];
+      assign prio_q[FIRST+t] = prio_bank[t];
+    end
+  end
+
+  // Local read lengths reach past four beats for unsupported bursts
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < NUM_LOCAL; l++) begin
+      if (app_valid_q && app_token_q == TOKEN_W'(NUM_TAGS + l)) begin
+        local_len_q[l] <= app_axi_len_q;
+      end
+    end
+  end
+
+  // Order lists
+  for (genvar ch = 0; ch < 2; ch++) begin : g_list
+    assign list_append[ch] = app_valid_q & (app_write_q == ch[0]);
+    assign cand_done[ch]   = done_q[cand_token[ch]];
+    assign cand_prio[ch]   = prio_q[cand_token[ch]];
+
+    always_comb begin
+      for (int i = 0; i < NUM_CPL; i++) begin
+        prio_valid[ch][i] = cpl_valid_q[i] & cpl_prio_q[i] & (cpl_write[i] == ch[0]);
+      end
+    end
+
+    atl_rob_list #(
+        .NUM_TOKENS(NUM_TOKENS),
+        .TOKEN_W   (TOKEN_W),
+        .ID_W      (ID_W),
+        .NUM_SRC   (NUM_CPL)
+    ) u_list (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .append_valid(list_append[ch]),
+        .append_token(app_token_q),
+        .append_id   (app_id_q),
+        .append_head (append_head[ch]),
+        .ready_set   (ready_set[ch]),
+        .prio_valid  (prio_valid[ch]),
+        .prio_id     (cpl_id),
+        .cand_valid  (cand_valid[ch]),
+        .cand_token  (cand_token[ch]),
+        .cand_id     (cand_id[ch]),
+        .cand_popped (cand_popped[ch]),
+        .cand_done   (cand_done[ch]),
+        .cand_prio   (cand_prio[ch]),
+        .engine_ready(engine_ready[ch]),
+        .take        (take[ch]),
+        .stop        (stop[ch]),
+        .ready_push  (ready_push[ch]),
+        .list_busy   (list_busy[ch])
+    );
+  end
+
+  // Read return
+  assign rd_take_link = (cand_token[CH_RD] < TOKEN_W'(NUM_TAGS));
+  assign rd_take_local = LOCAL_W'(cand_token[CH_RD] - TOKEN_W'(NUM_TAGS));
+  assign rd_take_len = rd_take_link ? BEAT_CNT_W'(len_q[cand_token[CH_RD]]) :
+      local_len_q[rd_take_local];
+
+  atl_rob_rd #(
+      .NUM_TAGS (NUM_TAGS),
+      .TOKEN_W  (TOKEN_W),
+      .ID_W     (ID_W),
+      .DATA_W   (DATA_W),
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_rd (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .beat_valid   (rdata.valid),
+      .beat_tag     (rdata.tag),
+      .beat_index   (rdata.beat),
+      .beat_data    (rdata.data),
+      .take         (take[CH_RD]),
+      .take_token   (cand_token[CH_RD]),
+      .take_id      (cand_id[CH_RD]),
+      .take_len     (rd_take_len),
+      .take_code    (code_q[cand_token[CH_RD]]),
+      .take_reserved(reserve_q[cand_token[CH_RD]]),
+      .take_has_data(rd_take_link && code_q[cand_token[CH_RD]] == atl_pkg::ERR_NONE),
+      .engine_ready (engine_ready[CH_RD]),
+      .r_valid      (r_valid),
+      .r_id         (r_id),
+      .r_data       (r_data),
+      .r_resp       (r_resp),
+      .r_user       (r_user),
+      .r_last       (r_last),
+      .r_ready      (r_ready),
+      .r_hold       (r_pend_q),
+      .release_rsv  (r_release),
+      .done_valid   (r_done_valid),
+      .done_token   (r_done_token),
+      .slot_avail   (slot_avail),
+      .slot_push    (slot_push),
+      .slot_queued  (slot_queued),
+      .slot_init    (slot_init)
+  );
+
+  // Write return
+  atl_rob_wr #(
+      .TOKEN_W(TOKEN_W),
+      .ID_W   (ID_W)
+  ) u_wr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .take        (take[CH_WR]),
+      .take_token  (cand_token[CH_WR]),
+      .take_id     (cand_id[CH_WR]),
+      .take_code   (code_q[cand_token[CH_WR]]),
+      .engine_ready(engine_ready[CH_WR]),
+      .b_valid     (b_valid),
+      .b_id        (b_id),
+      .b_resp      (b_resp),
+      .b_user      (b_user),
+      .b_ready     (b_ready),
+      .b_hold      (b_pend_q),
+      .done_valid  (b_done_valid),
+      .done_token  (b_done_token)
+  );
+
+  assign axi.rvalid = r_valid;
+  assign axi.rid = r_id;
+  assign axi.rdata = r_data;
+  assign axi.rresp = r_resp;
+  assign axi.ruser = r_user;
+  assign axi.rlast = r_last;
+  assign r_ready = axi.rready;
+  assign axi.bvalid = b_valid;
+  assign axi.bid = b_id;
+  assign axi.bresp = b_resp;
+  assign axi.buser = b_user;
+  assign b_ready = axi.bready;
+
+  // Return done, one per cycle. A channel whose return lost the port holds it and
+  // keeps its valid low until it has gone out, so at most one waits per channel.
+  assign r_link = r_done_valid & (r_done_token < TOKEN_W'(NUM_TAGS));
+  assign b_link = b_done_valid & (b_done_token < TOKEN_W'(NUM_TAGS));
+  assign r_ret_valid = r_pend_q | r_link;
+  assign r_ret_tag = r_pend_q ? r_pend_tag_q : r_done_token[TAG_W-1:0];
+  assign b_ret_valid = b_pend_q | b_link;
+  assign b_ret_tag = b_pend_q ? b_pend_tag_q : b_done_token[TAG_W-1:0];
+  assign grant_r = r_ret_valid & (!b_ret_valid | !turn_b_q);
+  assign grant_b = b_ret_valid & !grant_r;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_pend_q <= 1'b0;
+      b_pend_q <= 1'b0;
+      turn_b_q <= 1'b0;
+      ret_valid_q <= 1'b0;
+    end else begin
+      if (r_ret_valid) begin
+        r_pend_q <= !grant_r;
+      end
+      if (b_ret_valid) begin
+        b_pend_q <= !grant_b;
+      end
+      if (r_ret_valid && b_ret_valid) begin
+        turn_b_q <= grant_r;
+      end
+      if (ret_valid_q || grant_r || grant_b) begin
+        ret_valid_q <= grant_r | grant_b;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r_link && !grant_r) begin
+      r_pend_tag_q <= r_done_token[TAG_W-1:0];
+    end
+    if (b_link && !grant_b) begin
+      b_pend_tag_q <= b_done_token[TAG_W-1:0];
+    end
+    if (grant_r || grant_b) begin
+      ret_tag_q <= grant_r ? r_ret_tag : b_ret_tag;
+    end
+  end
+
+  assign ret.valid = ret_valid_q;
+  assign ret.tag   = ret_tag_q;
+
+  // Local token free list
+  always_comb begin
+    local_first = '0;
+    for (int l = NUM_LOCAL - 1; l >= 0; l--) begin
+      if (local_free_q[l]) begin
+        local_first = LOCAL_W'(l);
+      end
+    end
+  end
+
+  assign alloc.local_valid = |local_free_q;
+  assign alloc.local_token = TOKEN_W'(NUM_TAGS) + TOKEN_W'(local_first);
+  assign append_local = alloc.append_valid & (alloc.append_token >= TOKEN_W'(NUM_TAGS));
+  assign append_local_index = LOCAL_W'(alloc.append_token - TOKEN_W'(NUM_TAGS));
+  assign r_done_local = r_done_valid & !r_link;
+  assign b_done_local = b_done_valid & !b_link;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      local_free_q <= '1;
+    end else begin
+      for (int l = 0; l < NUM_LOCAL; l++) begin
+        if ((append_local && append_local_index == LOCAL_W'(l)) ||
+            (r_done_local && r_done_token == TOKEN_W'(NUM_TAGS + l)) ||
+            (b_done_local && b_done_token == TOKEN_W'(NUM_TAGS + l))) begin
+          local_free_q[l] <= !(append_local && append_local_index == LOCAL_W'(l));
+        end
+      end
+    end
+  end
+
+  // Read beat reservation. A release waits RELEASE_DELAY cycles so that its slot
+  // has passed through the free list RAM before a new read can claim it.
+  assign rsv_take = (alloc.append_valid && alloc.append_reserve) ?
+      RSV_W'(alloc.append_len) + 1'b1 : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_q <= '0;
+    end else if (r_release || (|release_q)) begin
+      release_q <= {release_q[RELEASE_DELAY-2:0], r_release};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsv_q <= RSV_W'(NUM_SLOTS);
+    end else if ((rsv_take != '0) || release_q[RELEASE_DELAY-1]) begin
+      rsv_q <= rsv_q - rsv_take + RSV_W'(release_q[RELEASE_DELAY-1]);
+    end
+  end
+
+  assign alloc.rsv_avail = rsv_q;
+
+  // Tokens in flight
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inflight_q <= '0;
+    end else if (alloc.append_valid || r_done_valid || b_done_valid) begin
+      inflight_q <= inflight_q + (TOKEN_W + 1)'(alloc.append_valid) -
+          (TOKEN_W + 1)'(r_done_valid) - (TOKEN_W + 1)'(b_done_valid);
+    end
+  end
+
+  assign pwr.rob_busy = (inflight_q != '0) | (|list_busy) | r_pend_q | b_pend_q | ret_valid_q;
+
+endmodule
