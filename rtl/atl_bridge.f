@@ -38,7 +38,7 @@ rtl/rob/atl_rob.sv
 rtl/rob/atl_rob_list.sv
 rtl/rob/atl_rob_rd.sv
 rtl/rob/atl_rob_wr.sv
-rtl/timeout/atl_rr_pick.sv
+rtl/common/atl_rr_pick.sv
 rtl/timeout/atl_timeout.sv
 rtl/timeout/atl_timeout_timebase.sv
 rtl/health/atl_health.sv

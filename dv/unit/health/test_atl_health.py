@@ -1,0 +1,492 @@
+"""Unit tests of atl_health against a reference model of destination health."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, Timer
+
+NUM_DEST = 1024
+NUM_DRAINS = 4
+STRIKE_MAX = 15
+
+HEALTHY, SUSPECT, FAILED, DRAINING = 0, 1, 2, 3
+FORCE_FAIL, START_DRAIN, CLEAR = 0, 1, 2
+WALK_ABORT, WALK_RELEASE = 0, 1
+ERR_DEST_FAILED = 3
+
+
+class HealthModel:
+    """Destination states and strikes as the specification gives them.
+
+    Strikes and clears take effect one cycle after their input and commands in
+    their own cycle. Where several hit one destination in the same update, a
+    command wins over a clear and a clear over strikes. Two strikes on one
+    destination add two.
+    """
+
+    def __init__(self, suspect_threshold, fail_threshold):
+        self.suspect_threshold = suspect_threshold
+        self.fail_threshold = fail_threshold
+        self.state = [HEALTHY] * NUM_DEST
+        self.strikes = [0] * NUM_DEST
+        self.failures = []
+        self.suspects = 0
+        self.refusals = 0
+        self.delayed = ([], None)
+
+    def command(self, kind, dest, walk_busy=False, slot_free=True):
+        state = self.state[dest]
+        if kind in (FORCE_FAIL, CLEAR):
+            return state in (HEALTHY, SUSPECT)
+        return state == FAILED and not walk_busy and slot_free
+
+    def update(self, strikes, clear, cmd):
+        """strikes and clear arrived a cycle ago, cmd is of this cycle."""
+        ctrl_dest = None
+        refused = None
+        if cmd is not None:
+            kind, dest = cmd
+            if self.command(kind, dest):
+                ctrl_dest = dest
+                refused = False
+                if kind == FORCE_FAIL:
+                    self.state[dest] = FAILED
+                    self.failures.append(dest)
+                elif kind == CLEAR:
+                    self.state[dest] = HEALTHY
+                    self.strikes[dest] = 0
+            else:
+                refused = True
+                self.refusals += 1
+
+        if clear is not None and clear != ctrl_dest:
+            self.strikes[clear] = 0
+            if self.state[clear] == SUSPECT:
+                self.state[clear] = HEALTHY
+
+        counts = {}
+        for dest in strikes:
+            counts[dest] = counts.get(dest, 0) + 1
+        for dest, count in counts.items():
+            if dest == clear or dest == ctrl_dest:
+                continue
+            total = min(STRIKE_MAX, self.strikes[dest] + count)
+            self.strikes[dest] = total
+            if self.state[dest] in (HEALTHY, SUSPECT):
+                if self.fail_threshold and total >= self.fail_threshold:
+                    self.state[dest] = FAILED
+                    self.failures.append(dest)
+                elif self.suspect_threshold and total >= self.suspect_threshold:
+                    if self.state[dest] == HEALTHY:
+                        self.suspects += 1
+                    self.state[dest] = SUSPECT
+        return refused
+
+
+class Bench:
+    def __init__(self, dut, suspect_threshold=3, fail_threshold=5, timeout_ticks=40, seed=1):
+        self.dut = dut
+        self.rng = random.Random(seed)
+        self.model = HealthModel(suspect_threshold, fail_threshold)
+        self.suspect_threshold = suspect_threshold
+        self.fail_threshold = fail_threshold
+        self.timeout_ticks = timeout_ticks
+        self.cycle = 0
+        self.walk_requests = []
+        self.walk_done_queue = []
+        self.auto_walk_delay = None
+        self.logs = []
+        self.markers = []
+        self.events = {"suspect": 0, "failed": 0, "drain_timeout": 0, "drain_done": 0}
+        self.event_cycles = {"drain_timeout": [], "drain_done": []}
+        self.refused = []
+        self.inputs = {}
+        self.tick_period = 4
+        self.marker_ready = 1
+
+    async def start(self, clock=True):
+        dut = self.dut
+        if clock:
+            Clock(dut.clk, 10, unit="ns").start()
+        dut.rst_n.value = 0
+        dut.suspect_threshold.value = self.suspect_threshold
+        dut.fail_threshold.value = self.fail_threshold
+        dut.drain_timeout_ticks.value = self.timeout_ticks
+        dut.session_valid.value = 1
+        dut.session.value = 6
+        for name in ("tick", "strike_valid", "strike_dest0", "strike_dest1", "clear_valid",
+                     "clear_dest", "cmd_valid", "cmd_kind", "cmd_dest", "rd_dest",
+                     "lookup_dest0", "lookup_dest1", "lookup_dest2", "lookup_dest3",
+                     "walk_done_valid", "walk_done_dest", "walk_done_kind", "marker_ready",
+                     "answer_valid", "answer_src", "answer_num", "answer_session"):
+            getattr(dut, name).value = 0
+        for _ in range(4):
+            await FallingEdge(dut.clk)
+        dut.rst_n.value = 1
+
+    def drive(self, **values):
+        self.inputs.update(values)
+
+    async def step(self):
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        values = dict(tick=int(self.cycle % self.tick_period == 0), strike_valid=0, clear_valid=0,
+                      cmd_valid=0, walk_done_valid=0, answer_valid=0,
+                      marker_ready=self.marker_ready)
+        if self.walk_done_queue and self.walk_done_queue[0][0] <= self.cycle:
+            _, dest, kind = self.walk_done_queue.pop(0)
+            values.update(walk_done_valid=1, walk_done_dest=dest, walk_done_kind=kind)
+        values.update(self.inputs)
+        self.inputs = {}
+        for name, value in values.items():
+            getattr(dut, name).value = value
+        await Timer(1, unit="ns")
+
+        # Outputs of this cycle
+        if int(dut.walk_req_valid.value):
+            request = (self.cycle, int(dut.walk_req_dest.value), int(dut.walk_req_kind.value))
+            self.walk_requests.append(request)
+            if self.auto_walk_delay is not None:
+                self.walk_done_queue.append(
+                    (self.cycle + self.auto_walk_delay, request[1], request[2]))
+                self.walk_done_queue.sort()
+        if int(dut.log_valid.value):
+            assert int(dut.log_code.value) == ERR_DEST_FAILED
+            assert int(dut.log_other_zero.value) == 1
+            self.logs.append((self.cycle, int(dut.log_dest.value)))
+        if int(dut.marker_valid.value) and values["marker_ready"]:
+            self.markers.append((self.cycle, int(dut.marker_dest.value),
+                                 int(dut.marker_num.value)))
+        if int(dut.cmd_done.value):
+            self.refused.append(int(dut.cmd_refused.value))
+        for key, name in (("suspect", "evt_dest_suspect"), ("failed", "evt_dest_failed"),
+                          ("drain_timeout", "evt_drain_timeout"),
+                          ("drain_done", "evt_drain_done")):
+            if int(getattr(dut, name).value):
+                self.events[key] += 1
+                if key in self.event_cycles:
+                    self.event_cycles[key].append(self.cycle)
+        assert int(dut.evt_other_zero.value) == 1
+        assert int(dut.drain_busy.value) == int(int(dut.drains_busy.value) != 0)
+        self.cycle += 1
+
+    async def run(self, cycles):
+        for _ in range(cycles):
+            await self.step()
+
+    async def read(self, dest):
+        """State, strikes and walk flag of one destination, read back combinationally."""
+        self.dut.rd_dest.value = dest
+        await Timer(1, unit="ns")
+        return (int(self.dut.rd_state.value), int(self.dut.rd_strikes.value),
+                int(self.dut.rd_walk_busy.value))
+
+    async def command(self, kind, dest):
+        self.drive(cmd_valid=1, cmd_kind=kind, cmd_dest=dest)
+        before = len(self.refused)
+        await self.step()
+        await self.step()
+        assert len(self.refused) == before + 1
+        return not self.refused[-1]
+
+    async def strike(self, dest0, dest1=None, clear=None):
+        values = dict(strike_valid=1 if dest1 is None else 3, strike_dest0=dest0,
+                      strike_dest1=dest0 if dest1 is None else dest1)
+        if clear is not None:
+            values.update(clear_valid=1, clear_dest=clear)
+        self.drive(**values)
+        await self.step()
+
+
+async def expect(bench, dest, state, strikes=None):
+    await bench.step()
+    await bench.step()
+    got_state, got_strikes, _ = await bench.read(dest)
+    assert got_state == state, f"dest {dest}: state {got_state}, expected {state}"
+    if strikes is not None:
+        assert got_strikes == strikes, f"dest {dest}: {got_strikes} strikes, expected {strikes}"
+
+
+@cocotb.test()
+async def test_thresholds(dut):
+    """SUSPECT and FAILED at their thresholds, one report per failure, saturation."""
+    bench = Bench(dut, suspect_threshold=3, fail_threshold=5)
+    await bench.start()
+    dest = 77
+    for count in range(1, 5):
+        await bench.strike(dest)
+        await expect(bench, dest, SUSPECT if count >= 3 else HEALTHY, count)
+    assert bench.events["suspect"] == 1
+    await bench.strike(dest)
+    await expect(bench, dest, FAILED, 5)
+    await bench.run(10)
+    assert [request[1:] for request in bench.walk_requests] == [(dest, WALK_ABORT)]
+    assert [log[1] for log in bench.logs] == [dest]
+    assert bench.events["failed"] == 1
+    _, _, busy = await bench.read(dest)
+    assert busy == 1
+
+    # Strikes keep counting on a failed destination and saturate
+    for _ in range(14):
+        await bench.strike(dest)
+    await expect(bench, dest, FAILED, STRIKE_MAX)
+    assert len(bench.walk_requests) == 1 and len(bench.logs) == 1
+
+    # A zero threshold never fires
+    bench2 = Bench(dut, suspect_threshold=0, fail_threshold=0)
+    await bench2.start(clock=False)
+    for _ in range(20):
+        await bench2.strike(9)
+    await expect(bench2, 9, HEALTHY, STRIKE_MAX)
+    assert bench2.events["suspect"] == 0 and not bench2.walk_requests
+
+
+@cocotb.test()
+async def test_same_cycle(dut):
+    """Two strikes on one destination add two, and a clear beats a strike."""
+    bench = Bench(dut, suspect_threshold=2, fail_threshold=4)
+    await bench.start()
+    await bench.strike(10, 10)
+    await expect(bench, 10, SUSPECT, 2)
+    await bench.strike(10, 11, clear=10)
+    await expect(bench, 10, HEALTHY, 0)
+    _, strikes, _ = await bench.read(11)
+    assert strikes == 1
+
+    # Two destinations fail in one cycle: two walks, logs and events
+    await bench.strike(20, 21)
+    await bench.strike(20, 21)
+    await bench.strike(20, 21)
+    await bench.strike(20, 21)
+    await bench.run(10)
+    assert sorted(request[1] for request in bench.walk_requests) == [20, 21]
+    assert sorted(log[1] for log in bench.logs) == [20, 21]
+    assert bench.events["failed"] == 2
+    assert bench.events["suspect"] == 3
+
+    # A command and a strike on one destination in the same update: the command wins
+    await bench.strike(30)
+    await bench.strike(30)
+    bench.drive(strike_valid=1, strike_dest0=30, strike_dest1=30)
+    await bench.step()
+    bench.drive(cmd_valid=1, cmd_kind=CLEAR, cmd_dest=30)
+    await bench.step()
+    await expect(bench, 30, HEALTHY, 0)
+
+
+@cocotb.test()
+async def test_random_against_model(dut):
+    """Random strikes, clears and commands on a few destinations follow the model."""
+    bench = Bench(dut, suspect_threshold=4, fail_threshold=9, seed=17)
+    await bench.start()
+    bench.auto_walk_delay = 30
+    model = bench.model
+    rng = bench.rng
+    dests = [0, 1, 2, 31, 32, 33, 500, 1023]
+    previous = ([], None)
+    for _ in range(4000):
+        strikes = []
+        mask = 0
+        for port in range(2):
+            if rng.random() < 0.35:
+                mask |= 1 << port
+                strikes.append(rng.choice(dests))
+        values = dict(strike_valid=mask)
+        if mask & 1:
+            values["strike_dest0"] = strikes[0]
+        if mask & 2:
+            values["strike_dest1"] = strikes[-1]
+        clear = None
+        if rng.random() < 0.08:
+            clear = rng.choice(dests)
+            values.update(clear_valid=1, clear_dest=clear)
+        cmd = None
+        if rng.random() < 0.03:
+            cmd = (rng.choice((FORCE_FAIL, CLEAR)), rng.choice(dests))
+            values.update(cmd_valid=1, cmd_kind=cmd[0], cmd_dest=cmd[1])
+        lookups = [rng.choice(dests) for _ in range(4)]
+        for port, dest in enumerate(lookups):
+            values[f"lookup_dest{port}"] = dest
+        bench.drive(**values)
+        await bench.step()
+        for port, dest in enumerate(lookups):
+            got = int(getattr(dut, f"lookup_state{port}").value)
+            assert got == model.state[dest], f"cycle {bench.cycle} dest {dest}: {got}"
+        model.update(previous[0], previous[1], cmd)
+        previous = (strikes, clear)
+    model.update(previous[0], previous[1], None)
+    await bench.run(100)
+
+    for dest in range(NUM_DEST):
+        state, strikes, _ = await bench.read(dest)
+        assert (state, strikes) == (model.state[dest], model.strikes[dest]), f"dest {dest}"
+    assert sorted(request[1] for request in bench.walk_requests) == sorted(model.failures)
+    assert all(request[2] == WALK_ABORT for request in bench.walk_requests)
+    assert sorted(log[1] for log in bench.logs) == sorted(model.failures)
+    assert bench.events["failed"] == len(model.failures)
+    assert bench.events["suspect"] == model.suspects
+    assert sum(bench.refused) == model.refusals
+    dut._log.info("%d failures, %d suspects, %d refusals", len(model.failures),
+                  model.suspects, model.refusals)
+
+
+async def fail_and_walk(bench, dest):
+    assert await bench.command(FORCE_FAIL, dest)
+    await bench.run(6)
+    request = [request for request in bench.walk_requests if request[1] == dest]
+    assert request and request[-1][2] == WALK_ABORT
+    bench.walk_done_queue.append((bench.cycle, dest, WALK_ABORT))
+    await bench.run(3)
+
+
+@cocotb.test()
+async def test_force_fail_and_drain(dut):
+    """Force fail, drain refusals, marker, answer, release walk and return to HEALTHY."""
+    bench = Bench(dut, timeout_ticks=500)
+    await bench.start()
+    dest = 300
+
+    # Drain refused while HEALTHY, force fail accepted once
+    assert not await bench.command(START_DRAIN, dest)
+    assert await bench.command(FORCE_FAIL, dest)
+    assert not await bench.command(FORCE_FAIL, dest)
+    assert not await bench.command(CLEAR, dest)
+    await bench.run(6)
+    assert [request[1:] for request in bench.walk_requests] == [(dest, WALK_ABORT)]
+    assert [log[1] for log in bench.logs] == [dest]
+    assert bench.events["failed"] == 1
+
+    # Refused until the abort walk is done
+    assert not await bench.command(START_DRAIN, dest)
+    _, _, busy = await bench.read(dest)
+    assert busy == 1
+    bench.walk_done_queue.append((bench.cycle, dest, WALK_ABORT))
+    await bench.run(3)
+    _, _, busy = await bench.read(dest)
+    assert busy == 0
+
+    # Marker waits for ingress
+    bench.marker_ready = 0
+    assert await bench.command(START_DRAIN, dest)
+    await expect(bench, dest, DRAINING)
+    assert int(dut.drains_busy.value) == 1 and int(dut.drain_busy.value) == 1
+    assert int(dut.marker_valid.value) == 1
+    await bench.run(5)
+    bench.marker_ready = 1
+    await bench.run(3)
+    assert [marker[1:] for marker in bench.markers] == [(dest, 0)]
+
+    # Wrong session, wrong marker number and wrong source are ignored
+    for src, num, session in ((dest, 0, 5), (dest, 1, 6), (dest + 1, 0, 6)):
+        bench.drive(answer_valid=1, answer_src=src, answer_num=num, answer_session=session)
+        await bench.run(4)
+    assert len(bench.walk_requests) == 1
+
+    # The answer starts a release walk and the destination stays DRAINING until it ends
+    bench.drive(answer_valid=1, answer_src=dest, answer_num=0, answer_session=6)
+    await bench.run(4)
+    assert bench.walk_requests[-1][1:] == (dest, WALK_RELEASE)
+    for _ in range(200):
+        await bench.step()
+        state, _, busy = await bench.read(dest)
+        assert state == DRAINING and busy == 1
+    assert bench.events["drain_done"] == 0
+    bench.walk_done_queue.append((bench.cycle, dest, WALK_RELEASE))
+    await bench.run(4)
+    assert await bench.read(dest) == (HEALTHY, 0, 0)
+    assert bench.events["drain_done"] == 1
+    assert int(dut.drains_busy.value) == 0 and int(dut.drain_busy.value) == 0
+    assert bench.events["drain_timeout"] == 0
+
+
+@cocotb.test()
+async def test_drain_timeout(dut):
+    """An unanswered drain returns to FAILED after its ticks and ignores a late answer."""
+    ticks = 25
+    bench = Bench(dut, timeout_ticks=ticks)
+    await bench.start()
+    bench.tick_period = 3
+    dest = 513
+    await fail_and_walk(bench, dest)
+    assert await bench.command(START_DRAIN, dest)
+    start = bench.cycle
+    await bench.run(ticks * bench.tick_period + 20)
+    assert bench.events["drain_timeout"] == 1
+    elapsed = bench.event_cycles["drain_timeout"][0] - start
+    assert ticks * bench.tick_period - 4 <= elapsed <= (ticks + 1) * bench.tick_period + 6
+    assert await bench.read(dest) == (FAILED, 0, 0)
+    assert [log[1] for log in bench.logs] == [dest, dest]
+    assert int(dut.drains_busy.value) == 0
+
+    walks = len(bench.walk_requests)
+    bench.drive(answer_valid=1, answer_src=dest, answer_num=0, answer_session=6)
+    await bench.run(10)
+    assert len(bench.walk_requests) == walks
+    assert (await bench.read(dest))[0] == FAILED
+
+    # The drain can be started again
+    assert await bench.command(START_DRAIN, dest)
+    await expect(bench, dest, DRAINING)
+
+
+@cocotb.test()
+async def test_four_drains(dut):
+    """Four drains in flight, a fifth refused, markers numbered by slot."""
+    bench = Bench(dut, timeout_ticks=2000)
+    await bench.start()
+    dests = [4, 40, 400, 1000, 1001]
+    for dest in dests:
+        await fail_and_walk(bench, dest)
+    bench.marker_ready = 0
+    for dest in dests[:4]:
+        assert await bench.command(START_DRAIN, dest)
+    assert not await bench.command(START_DRAIN, dests[4])
+    assert int(dut.drains_busy.value) == 0b1111
+
+    # Markers go out one at a time under backpressure
+    for _ in range(4):
+        await bench.run(3)
+        bench.marker_ready = 1
+        await bench.step()
+        bench.marker_ready = 0
+    await bench.run(2)
+    assert [marker[1:] for marker in bench.markers] == [(dest, slot)
+                                                        for slot, dest in enumerate(dests[:4])]
+
+    # Answers out of order, each release walk finishes its own drain
+    bench.auto_walk_delay = 20
+    for slot in (2, 0, 3, 1):
+        bench.drive(answer_valid=1, answer_src=dests[slot], answer_num=slot, answer_session=6)
+        await bench.step()
+    await bench.run(60)
+    assert bench.events["drain_done"] == 4
+    for dest in dests[:4]:
+        assert await bench.read(dest) == (HEALTHY, 0, 0)
+    assert int(dut.drains_busy.value) == 0
+    assert await bench.command(START_DRAIN, dests[4])
+
+
+@cocotb.test()
+async def test_reset_mid_drain(dut):
+    """A reset during a drain frees every slot and returns every destination to HEALTHY,
+    and a strike in the first cycle after reset counts."""
+    bench = Bench(dut, suspect_threshold=1, fail_threshold=3)
+    await bench.start()
+    await fail_and_walk(bench, 12)
+    assert await bench.command(START_DRAIN, 12)
+    await bench.strike(13)
+    await bench.run(5)
+    dut.rst_n.value = 0
+    await bench.run(3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    dut.strike_valid.value = 1
+    dut.strike_dest0.value = 14
+    await Timer(1, unit="ns")
+    bench.cycle += 1
+    await bench.run(4)
+    assert int(dut.drains_busy.value) == 0
+    assert await bench.read(12) == (HEALTHY, 0, 0)
+    assert await bench.read(13) == (HEALTHY, 0, 0)
+    assert await bench.read(14) == (SUSPECT, 1, 0)

@@ -1,0 +1,101 @@
+// Assertions bound to atl_health
+module atl_health_chk #(
+    parameter  int unsigned NUM_DEST = atl_pkg::NUM_DEST,
+    localparam int unsigned DEST_W   = $clog2(NUM_DEST)
+) (
+    input logic                                                       clk,
+    input logic                                                       rst_n,
+    input atl_pkg::dest_state_e [           NUM_DEST-1:0]             dest_state,
+    input logic                 [           NUM_DEST-1:0]             walk_busy,
+    input logic                                                       cmd_valid,
+    input logic                                                       cmd_done,
+    input logic                                                       cmd_refused,
+    input logic                                                       walk_req_valid,
+    input logic                 [             DEST_W-1:0]             walk_req_dest,
+    input atl_pkg::walk_kind_e                                        walk_req_kind,
+    input logic                                                       marker_valid,
+    input logic                                                       marker_ready,
+    input logic                 [             DEST_W-1:0]             marker_dest,
+    input logic                 [  atl_pkg::MARKER_W-1:0]             marker_num,
+    input logic                                                       log_valid,
+    input atl_pkg::err_code_e                                         log_code,
+    input logic                 [atl_pkg::NUM_DRAINS-1:0]             drains_busy,
+    input logic                 [atl_pkg::NUM_DRAINS-1:0][DEST_W-1:0] drain_dest
+);
+
+  import atl_pkg::*;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Command handshake
+  a_cmd_done :
+  assert property (cmd_valid |=> cmd_done);
+  a_cmd_done_only :
+  assert property (!cmd_valid |=> !cmd_done);
+  a_refused_with_done :
+  assert property (cmd_refused |-> cmd_done);
+
+  // Walks are asked for in the right state
+  a_abort_walk_failed :
+  assert property (walk_req_valid && (walk_req_kind == WALK_ABORT) |->
+                   dest_state[walk_req_dest] == DEST_FAILED && walk_busy[walk_req_dest]);
+  a_release_walk_draining :
+  assert property (walk_req_valid && (walk_req_kind == WALK_RELEASE) |->
+                   dest_state[walk_req_dest] == DEST_DRAINING && walk_busy[walk_req_dest]);
+
+  // Marker handshake holds until taken
+  a_marker_stable :
+  assert property (marker_valid && !marker_ready |=> marker_valid && $stable(
+      marker_dest
+  ) && $stable(
+      marker_num
+  ));
+  a_marker_draining :
+  assert property (marker_valid |-> dest_state[marker_dest] == DEST_DRAINING);
+
+  a_log_code :
+  assert property (log_valid |-> log_code == ERR_DEST_FAILED);
+
+  // A busy drain slot owns a DRAINING destination, and no other slot shares it
+  for (genvar s = 0; s < NUM_DRAINS; s++) begin : g_slot
+    a_slot_draining :
+    assert property (drains_busy[s] |-> dest_state[drain_dest[s]] == DEST_DRAINING);
+    for (genvar t = s + 1; t < NUM_DRAINS; t++) begin : g_other
+      a_slot_distinct :
+      assert property (drains_busy[s] && drains_busy[t] |-> drain_dest[s] != drain_dest[t]);
+    end
+  end
+
+  // Coverage
+  c_refused :
+  cover property (cmd_refused);
+  c_all_drains :
+  cover property (&drains_busy);
+
+endmodule
+
+bind atl_health atl_health_chk #(
+    .NUM_DEST(NUM_DEST)
+) u_health_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .dest_state    (dest_state),
+    .walk_busy     (walk_busy),
+    .cmd_valid     (hcmd.cmd_valid),
+    .cmd_done      (hcmd.cmd_done),
+    .cmd_refused   (hcmd.cmd_refused),
+    .walk_req_valid(walk.req_valid),
+    .walk_req_dest (walk.req_dest),
+    .walk_req_kind (walk.req_kind),
+    .marker_valid  (drain.marker_valid),
+    .marker_ready  (drain.marker_ready),
+    .marker_dest   (drain.marker_dest),
+    .marker_num    (drain.marker_num),
+    .log_valid     (log.valid),
+    .log_code      (log.rec.code),
+    .drains_busy   (hcmd.drains_busy),
+    .drain_dest    (drain_dest)
+);
