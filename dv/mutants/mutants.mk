@@ -1,0 +1,16 @@
+# Mutant runs, each on a copy of the design under $(BUILD)/mutants
+
+MUTANT_IDS ?=
+MUTANT_UNITS ?=
+MUTANT_TIMEOUT ?= 3600
+MUTANT_RUN = $(PYTHON) dv/mutants/run.py --build-dir $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT) \
+  --make-arg SIM=$(SIM) --make-arg SEED=$(SEED) $(addprefix --unit ,$(MUTANT_UNITS)) $(MUTANT_IDS)
+
+.PHONY: mutants mutants_apply
+
+mutants:
+	$(MUTANT_RUN)
+
+# Copy and patch only, to check that every row still applies
+mutants_apply:
+	$(MUTANT_RUN) --dry-run
