@@ -61,17 +61,21 @@ module atl_link #(
   logic rx_dropped;
   logic rx_beat;
   logic quiet;
+  logic ready_q;
   logic wake;
   logic lp_block;
 
-  // Ready to take traffic
+  // Ready to take traffic; low from the first cycle of a reset, because the
+  // link layer must see no credit and no ready while the logic is in reset
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tl_ready <= 1'b0;
-    end else if (!tl_ready) begin
-      tl_ready <= 1'b1;
+      ready_q <= 1'b0;
+    end else if (!ready_q) begin
+      ready_q <= 1'b1;
     end
   end
+
+  assign tl_ready = ready_q & rst_n;
 
   atl_link_tx #(
       .HAS_COMPLETER(HAS_COMPLETER),
