@@ -1,0 +1,56 @@
+# gatesyn script: one build at full size, macros mapped, slow corner
+#   gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS LIB.. -- MACRO_LIB..
+
+lassign $argv top file_list sdc_file out_dir threads
+set rest [lrange $argv 5 end]
+set split [lsearch -exact $rest --]
+set cell_libs [lrange $rest 0 [expr {$split - 1}]]
+set macro_libs [lrange $rest [expr {$split + 1}] end]
+
+# Sources from the file list, one path a line
+proc read_file_list {path} {
+  set files {}
+  set channel [open $path]
+  foreach line [split [read $channel] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+      continue
+    }
+    lappend files $line
+  }
+  close $channel
+  return $files
+}
+
+file mkdir $out_dir
+set_thread_count $threads
+
+# Standard cells first, since the first file sets the time unit
+foreach lib $cell_libs {
+  read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF*} $lib
+}
+foreach lib $macro_libs {
+  read_liberty $lib
+}
+
+read_rtl -top $top -define ATL_SYNTH_MACROS -ignore_assertions {*}[read_file_list $file_list]
+
+# Registers keep the polarity of the RTL, so equivalence checks can pair them
+set_design_rules -same_polarity
+
+read_sdc $sdc_file
+
+synthesize -effort medium
+
+write_netlist $out_dir/$top.v
+
+# Reports
+report_results > $out_dir/results.rpt
+report_design_area > $out_dir/area.rpt
+report_cell_usage >> $out_dir/area.rpt
+report_wns -max > $out_dir/slack.rpt
+report_tns -max >> $out_dir/slack.rpt
+report_checks -path_count 10 -format end > $out_dir/worst_ends.rpt
+report_checks -path_count 500 -format end > $out_dir/endpoints.rpt
+report_checks -path_count 10 > $out_dir/worst_paths.rpt
+report_memories > $out_dir/memories.rpt
