@@ -73,7 +73,7 @@ cocotb_pythonpath = $(abspath $(1)):$(ROOT)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
 
 VERILATOR_TEST_FLAGS := --vpi --public-flat-rw --prefix Vtop --timescale 1ns/1ps --assert \
   -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-  -CFLAGS -O1 $(if $(COVERAGE),--coverage --coverage-max-width 1024)
+  -CFLAGS -O1 $(if $(ATL_COVERAGE),--coverage --coverage-max-width 1024)
 
 # Registers and RAM models start from random values, as silicon does
 define cocotb_verilator
@@ -110,6 +110,7 @@ test:
 # Protocol models (outside CI); dv/murphi/model.mk adds its targets to MODELS
 MODELS :=
 -include dv/murphi/model.mk
+-include dv/mutants/mutants.mk
 
 model: $(MODELS)
 	@test -n "$(MODELS)" || { echo "no protocol model found"; exit 1; }

@@ -1,4 +1,5 @@
-// Latch-based clock gate; synthesis replaces it with the library's integrated cell
+// Latch-based clock gate; synthesis with ATL_SYNTH_MACROS uses the library's
+// integrated cell
 module atl_clock_gate (
     input  logic clk,
     input  logic en,
@@ -6,6 +7,14 @@ module atl_clock_gate (
     output logic clk_gated
 );
 
+`ifdef ATL_SYNTH_MACROS
+  ICGx2_ASAP7_75t_R u_icg (
+      .CLK (clk),
+      .ENA (en),
+      .SE  (test_en),
+      .GCLK(clk_gated)
+  );
+`else
   logic en_latched;
 
   always_latch begin
@@ -15,5 +24,6 @@ module atl_clock_gate (
   end
 
   assign clk_gated = clk & en_latched;
+`endif
 
 endmodule
