@@ -1,0 +1,171 @@
+Protocol models
+===============
+
+The tag lifecycle is the part of Ashtabula-TL where a slip corrupts data or hangs an AXI ID, so we model-checked it in Murphi before writing atl_ort and atl_rob. There are two models in ``dv/murphi``. The message model follows requests, responses, drain markers and their answers between the requester and one remote node, with every step atomic. The pipeline model follows atl_ort and atl_rob cycle by cycle, with the registers and RAM latencies of the architecture description, so that it catches the races that only exist because a stage reads state that another stage writes later. Both are checked with rumur, and ``make model`` runs them outside CI.
+
+Each model has a few ``FIX_`` constants. Each one selects a rule that the models showed to be wrong as first planned. With every flag true the model passes. ``make model`` also builds one copy per flag with that flag false and requires the checker to find the counterexample, so every check below is known to be able to fail.
+
+Message model
+-------------
+
+The requester has a tag table with the five link states of the architecture description (section Tags, tokens and generations), a return state per token, a FIFO free list, local tokens for requests that complete inside the block, the in-order request queue and the allocation stage, and one list per AXI ID for return order. Requests travel on VC 0 and responses on VC 1, each in order. The completer takes requests into a small set of slots and answers them in order per channel (reads and writes separately), late if it likes. It can also send one response twice and stop answering one request altogether. Timeouts are aborts of any PENDING or OUTSTANDING tag at any time. A destination can fail, which starts an abort walk, and software can then start a drain. The drain marker goes through the request queue, the completer answers it as the architecture description states (section Completer), and the answer starts a release walk. A drain can also time out. A reset clears the block but not the link or the completer, and software then writes a session value.
+
+A message that the receiving state does not expect is an error, except where the plan drops and counts it: a response that matches no OUTSTANDING or QUARANTINED tag, and a drain answer that matches no drain in flight.
+
+The checks are:
+
+* every accepted request is completed exactly once and returned exactly once, in order within its ID,
+* a claimed response belongs to the request that holds the tag (each message carries the request's identity as a ghost field that the design never reads),
+* a late response releases only the tag of its own request,
+* the release walk takes a tag out of quarantine only if no request or response of that tag's request is still in the link or the completer,
+* every token that is busy and not done belongs to a PENDING or OUTSTANDING tag, so something will still complete it,
+* the free list holds exactly the idle tags,
+* no deadlock: the model has no cycles, because requests, failures, drains, resets, duplicates and silent requests each have a budget and every other step moves a tag or a message forward. Every run therefore ends, and rumur reports any final state in which a request is still open, since only then is no rule enabled (``--deadlock-detection stuck``). With the owner check taken out, case M1 below shows up as such a deadlock.
+
+Pipeline model
+--------------
+
+One rule is one clock cycle. Its inputs are an AXI request at the allocation stage, a response at the matcher, an environment event (an entry becoming due, a destination failure, or a drain answer), TX credit, R ready and whether the abort lanes are free this cycle. The lanes may idle because, in the full design, other tags' bits can sit ahead in the expired map.
+
+In one cycle atl_ort judges every event against its registered state: allocation, the sent grant, response claim, late release, the aborts from the read and write lanes, drain release, TX discard and return done, with the priorities of the architecture description. The matcher holds the response data one stage, so a claim writes done one cycle later. Aborts and local completions write done in their own cycle. The sweep reads one timer entry per cycle and judges it the next cycle against the tag state of that cycle, with the allocation write forwarded. Due entries and walk hits set the expired map, and each lane takes one bit per cycle into its own register for atl_ort. A tag that becomes idle goes into the release queue, which writes one tag per cycle into the free list.
+
+Each channel has the ID's head and tail pointers, the next-pointer RAM (one read and one write port, the read registered and returning old data on a same-cycle write), the done and error flops, a ready queue and a priority ready queue, and the return engine. The engine walks the list: on the accepted beat of its token, the next-pointer RAM output becomes the head and the engine's next token, and done is checked on that registered token in the next cycle. Done-while-head and head-while-done are evaluated in one place with the cycle's done writes forwarded.
+
+The checks are: no token is completed twice, no token is pushed twice or both pushed and walked, returns follow allocation order per channel, the engine only returns the head of its list, every busy token that is not done has a live tag or a claim in the matcher stage, every done head is owned by a ready queue or the engine, a timeout abort that succeeds hits an entry that is due (or a failed destination), and no tag is sent again while a response of its previous request is still with the remote node.
+
+Sizes and results
+-----------------
+
+Generations are counted modulo 2, so a tag's generation wraps on its second allocation. The table gives the runs of ``make model`` that must pass, with the numbers from our last run on a shared, busy machine. The whole target took 11 minutes there, including the counterexample runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Size
+     - States
+     - Time
+   * - messages
+     - 2 tags, 2 local tokens, 1 ID, 1 destination, 4 AXI requests, 1 failure, 2 drains, 1 duplicate, 1 silent request, no reset
+     - 2,627,767
+     - 35 s
+   * - messages_two_ids
+     - as above with 2 IDs and 3 requests
+     - 5,655,479
+     - 137 s
+   * - messages_sessions
+     - 3 requests, 2 resets, 2 session values, 1 drain, no duplicate or silent request
+     - 1,636,176
+     - 48 s
+   * - pipeline
+     - 2 tags, 1 local token, 1 ID, reads only, every input sequence
+     - 378,773
+     - 187 s
+   * - pipeline_writes
+     - reads and writes, both lanes and both engines, first 14 cycles after reset
+     - 208,894
+     - 51 s
+
+What the models leave out:
+
+* More than one destination, and a third tag. A second destination at three requests ran for four minutes without finishing, and a third tag at four requests for two and a half, so we stopped both. The source-node check and drains of one destination while another is busy are left to simulation.
+* Resets together with four requests, duplicates and silent requests. One reset at four requests ran past five minutes. The reset run keeps the rest.
+* In the pipeline model, the full state space with writes. With reads and writes together the state space does not finish within five minutes, so that run is limited to 14 cycles. The write engine is the read engine's logic on its own list, and the full run covers that logic on reads.
+* More than one ID per channel, so the priority ready queue never has to choose between IDs, and data beats (every token returns in one beat).
+* Strikes, the SUSPECT state, credits counted in beats, the power handshake and APB.
+
+Rules the plan left open
+------------------------
+
+We had to decide the following to write the models. The specification should carry them.
+
+* Allocation waits while any tag in use is not QUARANTINED, and that includes a tag whose response was claimed but whose token has not yet been returned, and an ABORTED_UNSENT tag still in the request queue. Only when every tag in use is QUARANTINED does a request complete locally with TAGS_QUARANTINED.
+* A drain answer carries the marker number and the session, and it is accepted only while its destination is DRAINING with that marker in flight. Any other drain answer is dropped and counted, for example one that arrives after its drain timed out.
+* A drain that times out sends the destination back to FAILED and starts a new abort walk, because an entry can reach the destination between the first walk and the drain.
+* The completer answers a marker once as many responses as it had open requests at the marker's arrival have gone out, as the architecture description states. With the allocation fix below, no request behind the marker can reach the completer, so those responses are exactly the earlier ones.
+* A duplicate response must reach the requester before its tag has been allocated again as many times as the generation has values (16 with four bits). No generation width can catch a duplicate held longer, so this is a requirement on the link and the remote node, and the message model holds back the allocation that would break it. Without that, the model delivers a duplicate to a later request (case M5 below).
+* In the pipeline, the matcher writes done one cycle after its claim, and aborts and local completions write done in the cycle atl_ort accepts them.
+* When the sweep marks an entry in the same cycle as the tag's response is claimed, the clear wins (see case P2).
+* The engine takes its walked token ahead of both ready queues, and serves the priority queue before the normal one when it starts anew.
+* The release queue writes the lowest released tag first.
+
+Counterexamples and fixes
+-------------------------
+
+Each counterexample below is written as a top-level test case. Each gives the stimulus, what the specification expects, and what the plan as first written did.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+     - Seen before the fix
+     - Fix
+   * - M1, P1
+     - A request is allocated and waits PENDING (no session or no credit). Its destination is forced FAILED before the abort walk reaches the entry, and the request queue head is then discarded.
+     - The request completes with SLVERR NOT_SENT.
+     - TX frees the tag without a completion. The token is never done and its ID hangs.
+     - TX discards only ABORTED_UNSENT heads. For a PENDING head to a FAILED destination, atl_ort applies the abort first, with its NOT_SENT completion, and TX then discards it.
+   * - M2
+     - A request to destination D passes the health check. D fails and its abort walk finishes before the request is allocated. Software starts the drain, and the request is allocated behind the marker and sent after it. It times out and is quarantined. The completer answers the marker before it answers the request.
+     - The tag stays QUARANTINED until the request's response arrives.
+     - The drain answer starts the release walk, which frees the tag while its response is still to come, so the late response can meet a new request on that tag.
+     - Allocation checks the destination's health again, and a request to a FAILED or DRAINING destination completes locally with DEST_FAILED.
+   * - M3
+     - A read is sent under session 1 and answered, and the block is reset before the response arrives. Software writes session 0, and a new read gets the same tag and generation, is sent and times out. The old response then arrives.
+     - The old response is dropped as stale, and the tag stays QUARANTINED.
+     - The old response matches the generation and source of the QUARANTINED tag and releases it.
+     - A late response must also match the session.
+   * - M4
+     - A write is sent under session 1, and the completer answers it only much later. Two resets follow, with session 0 in between, and software writes session 1 again. A new read gets the same tag and generation and is sent. The old response then arrives.
+     - The old response is dropped as stale.
+     - The old write's response completes the new read.
+     - A session value is reused only after every destination used under it has answered a drain marker.
+   * - M5
+     - A request times out, and its late response arrives twice. Before the copy arrives, the tag is allocated twice more (the first of these is aborted before it is sent) and the second is sent.
+     - The copy is dropped as a duplicate.
+     - The copy completes the new request, because its generation has wrapped.
+     - None in the design. A duplicate may not lag its tag by that many allocations (see above).
+   * - P2
+     - A read is OUTSTANDING and its timer entry is due. In the cycle the sweep judges it, the read's response is claimed. The tag is returned, freed and allocated to a new read, and only then does the read lane emit the old mark.
+     - The new read completes on its response, or times out only after T.
+     - The lane aborts the new read at once (NOT_SENT or READ_TIMEOUT).
+     - Timeout and walk marks are cleared when the response is claimed or the tag leaves PENDING and OUTSTANDING, and the clear wins over a mark in the same cycle.
+   * - P3
+     - Read A on ID 0 is done and the engine starts it. In the same cycle read B on ID 0 is appended behind A, and A's beat is accepted in the next cycle.
+     - B is returned after A.
+     - The engine's next-pointer RAM read of A returns the value from before B's write, and the head moves to a stale pointer.
+     - A next-pointer write to the address that the engine reads in the same cycle is forwarded to the RAM output register.
+   * - P4
+     - The engine returns the last token of ID 0 (the beat is accepted) in the cycle that a new token is appended to ID 0.
+     - The new token becomes the head and is returned.
+     - The pop empties the list and the append writes only the old tail's next pointer, so the new token is lost and its ID hangs.
+     - When the last token pops in the cycle of an append to the same list, the appended token becomes the head.
+   * - P5
+     - Read A on ID 0 is being returned and read B behind it is already done (a local completion). A's beat is accepted.
+     - B is returned once.
+     - Head-while-done pushes B to the ready queue and the walk also takes B, so B is returned twice.
+     - Head-while-done is not evaluated for a head that the engine's walk moved to, because the walk checks it in the next cycle. A walked token found not done is left to done-while-head.
+
+Second-review cases
+-------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Result
+   * - TX discards a PENDING request to a FAILED destination without completing it
+     - Shown by both models (M1, P1). Fixed as suggested.
+   * - Stale bit in the expired map aborts a reallocated request
+     - Shown by the pipeline model (P2). Fixed as suggested, with the clear winning over a same-cycle mark.
+   * - Response from before two resets is delivered to a new request, and QUARANTINED release ignores the session
+     - Shown by the message model (M4 and M3). M3 needs only one reset. Both parts of the suggested fix are needed, and with them the reset run passes.
+   * - Request that passed the health check before its destination failed is allocated after the drain marker
+     - Shown by the message model (M2). Fixed as suggested. The model shows it in a simpler form than the review: the answer does not have to come early, because the marker does not cover a request sent behind it at all.
+
+Running the models
+------------------
+
+``make model`` runs ``dv/murphi/run.sh``, which writes the generated C, the verifiers and their logs to ``build/model`` (set ``MODEL_BUILD`` to change it). It needs rumur and a C compiler. The verifiers are compiled with ``-O2 -mcx16`` and use every hardware thread. A run that takes more than five minutes (``MODEL_LIMIT``, in seconds) counts as a failure. The script prints one line per run and exits non-zero if any run failed. A counterexample trace is at the end of that run's log.
