@@ -354,6 +354,8 @@ A response is claimed when its tag is outstanding, its gen and session match, it
      - dropped
      - malformed
 
+The generation catches a duplicate or late response only while its tag has been allocated fewer than 16 times since the response's own request. The link layer and the remote node must therefore never deliver a copy of a response after its tag could have been reused 16 times, which at the smallest T means never more than 16 x 1.25T after the request.
+
 A tag whose request was aborted after it was sent is quarantined: it is not reused until its late response arrives or its destination has drained. When every tag in use is quarantined and the free list is empty, nothing comes back until a late response or a drain, so new link requests complete at once with TAGS_QUARANTINED and the interrupt status bit is set. While any tag is still pending or outstanding, a new request instead waits for a tag, because such a tag comes back within 1.25T.
 
 Timeouts
@@ -370,7 +372,7 @@ Each destination node is HEALTHY, SUSPECT, FAILED or DRAINING and has a 4-bit st
 
 When a destination becomes FAILED, every request it holds completes on AXI: pending requests with NOT_SENT and outstanding ones with DEST_ABORT_READ or DEST_ABORT_WRITE_UNKNOWN (then quarantined). With 512 64 B requests outstanding to it, all complete within 1,500 cycles. New requests to a FAILED or DRAINING destination complete at once with DEST_FAILED. One error log record is written per failure, not one per aborted request.
 
-Software starts a drain on a FAILED destination once its abort walk has finished (the status register shows it). The destination becomes DRAINING and a drain marker is sent behind every earlier request. Up to four drains can be in flight. The drain answer, which the completer sends only after every earlier request from this source has been answered, releases the destination's quarantined tags, and the destination returns to HEALTHY with no strikes once they are all released. A drain that gets no answer within DRAIN_TIMEOUT ticks returns the destination to FAILED, is logged and raises an interrupt. Late responses that arrive while a destination is DRAINING release their own tags as usual.
+Software starts a drain on a FAILED destination once its abort walk has finished (the status register shows it). The destination becomes DRAINING and a drain marker is sent behind every earlier request. Up to four drains can be in flight. The drain answer, which the completer sends only after every earlier request from this source has been answered, releases the destination's quarantined tags, and the destination returns to HEALTHY with no strikes once they are all released. A drain that gets no answer within DRAIN_TIMEOUT ticks returns the destination to FAILED, is logged and raises an interrupt. Late responses that arrive while a destination is DRAINING release their own tags as usual. A drain answer is accepted only from the drained destination, with the marker number of a drain in flight and the current session. Any other drain answer, for example one that arrives after its drain timed out, is dropped.
 
 Completer
 ---------
