@@ -47,7 +47,7 @@ module atl_ingress #(
   logic                             aw_head_valid;
   logic                             aw_head_pop;
   logic [     ID_W-1:0]             aw_head_id;
-  logic [         64:0]             aw_head_offset;
+  logic [         63:0]             aw_head_addr;
   logic [          7:0]             aw_head_len;
   logic [          2:0]             aw_head_prot;
   logic                             aw_head_supported;
@@ -95,7 +95,6 @@ module atl_ingress #(
   ) u_wbuf (
       .clk             (clk),
       .rst_n           (rst_n),
-      .aperture_base   (cfg.aperture_base),
       .aw_valid        (axi.awvalid),
       .aw_ready        (axi.awready),
       .aw_id           (axi.awid),
@@ -111,7 +110,7 @@ module atl_ingress #(
       .head_valid      (aw_head_valid),
       .head_pop        (aw_head_pop),
       .head_id         (aw_head_id),
-      .head_offset     (aw_head_offset),
+      .head_addr       (aw_head_addr),
       .head_len        (aw_head_len),
       .head_prot       (aw_head_prot),
       .head_supported  (aw_head_supported),
@@ -151,7 +150,7 @@ module atl_ingress #(
       .aw_head_valid         (aw_head_valid),
       .aw_head_pop           (aw_head_pop),
       .aw_head_id            (aw_head_id),
-      .aw_head_offset        (aw_head_offset),
+      .aw_head_addr          (aw_head_addr),
       .aw_head_len           (aw_head_len),
       .aw_head_prot          (aw_head_prot),
       .aw_head_supported     (aw_head_supported),

@@ -1,5 +1,6 @@
 // The ingress pipeline takes one read or staged write per cycle.
-// Stage 1 decodes the address and reads the map RAM, stage 2 resolves the map
+// Stage 0 registers the pick and takes the offset into the aperture, stage 1
+// decodes the window and reads the map RAM, stage 2 resolves the map
 // entry, the fast-fail health state and the class, and stage 3 allocates a link
 // tag or a local token and appends it to the ID's list in the reorder buffer.
 // Local errors complete in stage 3, and link requests go on to the request queue.
@@ -35,7 +36,7 @@ module atl_ingress_pipe #(
     input  logic                             aw_head_valid,
     output logic                             aw_head_pop,
     input  logic [     ID_W-1:0]             aw_head_id,
-    input  logic [         64:0]             aw_head_offset,
+    input  logic [         63:0]             aw_head_addr,
     input  logic [          7:0]             aw_head_len,
     input  logic [          2:0]             aw_head_prot,
     input  logic                             aw_head_supported,
@@ -79,9 +80,19 @@ module atl_ingress_pipe #(
   localparam int unsigned NUM_WINDOWS = 1024;
   localparam int unsigned WINDOW_W = $clog2(NUM_WINDOWS);
   localparam int unsigned CLASS_ENTRIES = 1 << ID_W;
-  localparam int unsigned AR_W = ID_W + 65 + 8 + 3 + 1;
+  localparam int unsigned AR_W = ID_W + 64 + 8 + 3 + 1;
 
   typedef logic [MAX_BEATS-1:0][SLOT_W-1:0] slots_t;
+
+  typedef struct packed {
+    logic            write;
+    logic [ID_W-1:0] id;
+    logic [7:0]      axi_len;
+    logic [2:0]      prot;
+    logic            supported;
+    slots_t          slots;
+    logic [63:0]     addr;
+  } s0_t;
 
   typedef struct packed {
     logic            write;
@@ -129,7 +140,7 @@ module atl_ingress_pipe #(
   logic                         ar_out_ready;
   logic       [       AR_W-1:0] ar_out_data;
   logic       [       ID_W-1:0] ar_q_id;
-  logic       [           64:0] ar_q_offset;
+  logic       [           63:0] ar_q_addr;
   logic       [            7:0] ar_q_len;
   logic       [            2:0] ar_q_prot;
   logic                         ar_q_supported;
@@ -137,16 +148,20 @@ module atl_ingress_pipe #(
   logic       [            1:0] ar_count;
 
   // Stages
+  logic                         s0_valid;
   logic                         s1_valid;
   logic                         s2_valid;
   logic                         s3_valid;
+  s0_t                          s0;
   s1_t                          s1;
   s2_t                          s2;
   s3_t                          s3;
+  s0_t                          s0_in;
   s1_t                          s1_in;
   s2_t                          s2_in;
   s3_t                          s3_in;
-  logic                         s1_load;
+  logic                         s0_load;
+  logic                         s0_adv;
   logic                         s1_adv;
   logic                         s2_adv;
   logic                         s3_adv;
@@ -182,12 +197,24 @@ module atl_ingress_pipe #(
   logic                         local_go;
   err_code_e                    local_code;
 
+  // Aperture offset with the borrow in bit 64. Synthesis builds a plain 65-bit
+  // subtract as one carry chain that misses the clock, so we split it at bit 32
+  // and pick the upper half by the lower borrow.
+  function automatic logic [64:0] aperture_offset(input logic [63:0] addr, input logic [63:0] base);
+    logic [32:0] low;
+    logic [32:0] high;
+    logic [32:0] high_borrow;
+    low = {1'b0, addr[31:0]} - {1'b0, base[31:0]};
+    high = {1'b0, addr[63:32]} - {1'b0, base[63:32]};
+    high_borrow = {1'b0, addr[63:32]} + {1'b1, ~base[63:32]};
+    return {low[32] ? high_borrow : high, low[31:0]};
+  endfunction
+
   function automatic logic down(input dest_state_e state);
     return (state == DEST_FAILED) || (state == DEST_DRAINING);
   endfunction
 
-  // AR check and skid queue. The aperture offset is taken here and at AW
-  // staging to keep the subtract off the arbitration path.
+  // AR check and skid queue
   atl_ingress_check u_ar_check (
       .addr     (ar_addr[11:0]),
       .len      (ar_len),
@@ -204,7 +231,7 @@ module atl_ingress_pipe #(
       .rst_n    (rst_n),
       .in_valid (ar_valid),
       .in_ready (ar_in_ready),
-      .in_data  ({ar_id, {1'b0, ar_addr} - {1'b0, aperture_base}, ar_len, ar_prot, ar_supported}),
+      .in_data  ({ar_id, ar_addr, ar_len, ar_prot, ar_supported}),
       .out_valid(ar_out_valid),
       .out_ready(ar_out_ready),
       .out_data (ar_out_data),
@@ -212,39 +239,57 @@ module atl_ingress_pipe #(
   );
 
   assign ar_ready = rst_n && ar_in_ready;
-  assign {ar_q_id, ar_q_offset, ar_q_len, ar_q_prot, ar_q_supported} = ar_out_data;
+  assign {ar_q_id, ar_q_addr, ar_q_len, ar_q_prot, ar_q_supported} = ar_out_data;
 
   // Round-robin pick between reads and staged writes
   assign pick_aw = aw_head_valid && (!ar_out_valid || prefer_aw);
-  assign s1_load = (ar_out_valid || aw_head_valid) && (!s1_valid || s1_adv);
-  assign aw_head_pop = s1_load && pick_aw;
-  assign ar_out_ready = s1_load && !pick_aw;
+  assign s0_load = (ar_out_valid || aw_head_valid) && (!s0_valid || s0_adv);
+  assign aw_head_pop = s0_load && pick_aw;
+  assign ar_out_ready = s0_load && !pick_aw;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       prefer_aw <= 1'b0;
-    end else if (s1_load) begin
+    end else if (s0_load) begin
       prefer_aw <= !pick_aw;
     end
   end
 
   always_comb begin
-    s1_in = '0;
+    s0_in = '0;
     if (pick_aw) begin
-      s1_in.write                 = 1'b1;
-      s1_in.id                    = aw_head_id;
-      s1_in.axi_len               = aw_head_len;
-      s1_in.prot                  = aw_head_prot;
-      s1_in.supported             = aw_head_supported;
-      s1_in.slots                 = aw_head_slots;
-      {s1_in.below, s1_in.offset} = aw_head_offset;
+      s0_in.write     = 1'b1;
+      s0_in.id        = aw_head_id;
+      s0_in.axi_len   = aw_head_len;
+      s0_in.prot      = aw_head_prot;
+      s0_in.supported = aw_head_supported;
+      s0_in.slots     = aw_head_slots;
+      s0_in.addr      = aw_head_addr;
     end else begin
-      s1_in.id                    = ar_q_id;
-      s1_in.axi_len               = ar_q_len;
-      s1_in.prot                  = ar_q_prot;
-      s1_in.supported             = ar_q_supported;
-      {s1_in.below, s1_in.offset} = ar_q_offset;
+      s0_in.id        = ar_q_id;
+      s0_in.axi_len   = ar_q_len;
+      s0_in.prot      = ar_q_prot;
+      s0_in.supported = ar_q_supported;
+      s0_in.addr      = ar_q_addr;
     end
+  end
+
+  // Stage 0 aperture offset
+
+  // The queues and stage 0 hold the raw AXI address, so the subtract starts
+  // from a register. It does not fit behind the address pins, which arrive late
+  // in the cycle, nor behind the pick.
+  assign s0_adv = s0_valid && (!s1_valid || s1_adv);
+
+  always_comb begin
+    s1_in                       = '0;
+    s1_in.write                 = s0.write;
+    s1_in.id                    = s0.id;
+    s1_in.axi_len               = s0.axi_len;
+    s1_in.prot                  = s0.prot;
+    s1_in.supported             = s0.supported;
+    s1_in.slots                 = s0.slots;
+    {s1_in.below, s1_in.offset} = aperture_offset(s0.addr, aperture_base);
   end
 
   // Stage 1 window and map read
@@ -440,12 +485,16 @@ module atl_ingress_pipe #(
   // Stage registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      s0_valid <= 1'b0;
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
       s3_valid <= 1'b0;
     end else begin
-      if (s1_load || s1_adv) begin
-        s1_valid <= s1_load;
+      if (s0_load || s0_adv) begin
+        s0_valid <= s0_load;
+      end
+      if (s0_adv || s1_adv) begin
+        s1_valid <= s0_adv;
       end
       if (s1_adv || s2_adv) begin
         s2_valid <= s1_adv;
@@ -457,7 +506,10 @@ module atl_ingress_pipe #(
   end
 
   always_ff @(posedge clk) begin
-    if (s1_load) begin
+    if (s0_load) begin
+      s0 <= s0_in;
+    end
+    if (s0_adv) begin
       s1 <= s1_in;
     end
     if (s1_adv) begin
@@ -468,6 +520,6 @@ module atl_ingress_pipe #(
     end
   end
 
-  assign busy = (ar_count != '0) || s1_valid || s2_valid || s3_valid;
+  assign busy = (ar_count != '0) || s0_valid || s1_valid || s2_valid || s3_valid;
 
 endmodule

@@ -14,9 +14,8 @@ module atl_ingress_wbuf #(
     localparam int unsigned MAX_BEATS = atl_pkg::MAX_BEATS,
     localparam int unsigned LEN_W = atl_pkg::LEN_W
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [63:0] aperture_base,
+    input logic clk,
+    input logic rst_n,
 
     // AW and W
     input  logic              aw_valid,
@@ -36,7 +35,7 @@ module atl_ingress_wbuf #(
     output logic                             head_valid,
     input  logic                             head_pop,
     output logic [     ID_W-1:0]             head_id,
-    output logic [         64:0]             head_offset,
+    output logic [         63:0]             head_addr,
     output logic [          7:0]             head_len,
     output logic [          2:0]             head_prot,
     output logic                             head_supported,
@@ -65,7 +64,7 @@ module atl_ingress_wbuf #(
 
   // Staging queue
   logic [ID_W-1:0] stage_id[STAGE_DEPTH];
-  logic [64:0] stage_offset[STAGE_DEPTH];
+  logic [63:0] stage_addr[STAGE_DEPTH];
   logic [7:0] stage_len[STAGE_DEPTH];
   logic [2:0] stage_prot[STAGE_DEPTH];
   logic [MAX_BEATS-1:0][SLOT_W-1:0] stage_slots[STAGE_DEPTH];
@@ -124,9 +123,9 @@ module atl_ingress_wbuf #(
 
   always_ff @(posedge clk) begin
     if (aw_push) begin
-      stage_id[tail_ptr] <= aw_id;
-      stage_offset[tail_ptr] <= {1'b0, aw_addr} - {1'b0, aperture_base};
-      stage_len[tail_ptr] <= aw_len;
+      stage_id[tail_ptr]   <= aw_id;
+      stage_addr[tail_ptr] <= aw_addr;
+      stage_len[tail_ptr]  <= aw_len;
       stage_prot[tail_ptr] <= aw_prot;
     end
   end
@@ -187,7 +186,7 @@ module atl_ingress_wbuf #(
 
   assign head_valid     = (complete_count != '0);
   assign head_id        = stage_id[head_ptr];
-  assign head_offset    = stage_offset[head_ptr];
+  assign head_addr      = stage_addr[head_ptr];
   assign head_len       = stage_len[head_ptr];
   assign head_prot      = stage_prot[head_ptr];
   assign head_supported = stage_supported[head_ptr];

@@ -90,12 +90,13 @@ class Harness:
         self.events = [0, 0, 0, 0]
         self.ar_accept_cycles = []
         self.w_accepted = 0
+        self.base = BASE
 
     def set_inputs(self):
         dut = self.dut
         for name, value in self.knobs.items():
             getattr(dut, name).value = value
-        dut.aperture_base.value = BASE
+        dut.aperture_base.value = self.base
         dut.window_shift.value = SHIFT
         dut.session.value = SESSION
         dut.src_node.value = SRC_NODE
@@ -712,3 +713,95 @@ async def health_recheck_and_full_buffer(dut):
     harness.knobs["data_ready"] = 1
     await harness.settle()
     expected_write_beats(harness, writes)
+
+
+def aperture_decode(addr, base, mapped):
+    """Destination and message address of a 64 B request, or None where it decodes locally."""
+    offset = addr - base
+    if offset < 0 or (offset >> SHIFT) >= 1024:
+        return None
+    window = offset >> SHIFT
+    if window not in mapped:
+        return None
+    return mapped[window], offset & ((1 << SHIFT) - 1)
+
+
+@cocotb.test()
+async def aperture_offset_on_both_channels(dut):
+    harness = await start(dut)
+    rng = random.Random(31)
+    mapped = {window: 100 + window for window in range(8)}
+    mapped[256] = 300
+    mapped[1023] = 301
+    harness.map_window(256, 300)
+    harness.map_window(1023, 301)
+    await harness.settle()
+
+    # The low half of each base is above that of many addresses, so borrows cross bit 32
+    for base in (0x3_F000_0000, 0xFFFF_FFFE_C000_0000, 0x7FFF_8000):
+        harness.base = base
+        harness.headers.clear()
+        harness.beats.clear()
+        harness.appends.clear()
+        fixed = [base, base - 64, base + (256 << SHIFT) + 0x40, base + (1023 << SHIFT) + 0xFC0,
+                 base + (1024 << SHIFT), 0x40, (1 << 64) - 4096, base + (7 << SHIFT) + 0x80]
+        addresses = []
+        for n in range(120):
+            if n < len(fixed):
+                addr = fixed[n]
+            else:
+                window = rng.choice(list(mapped) + [8, 1024, -1])
+                addr = base + (window << SHIFT) + rng.randrange(64) * 64
+            addresses.append(addr % (1 << 64))
+
+        reads, writes = [], []
+        for n, addr in enumerate(addresses):
+            if n % 2:
+                writes.append(harness.write(n % 4, addr, 0, seed=n))
+            else:
+                harness.read(n % 4, addr)
+                reads.append(harness.ar[-1])
+        await harness.settle()
+
+        for write, issued, lane in ((False, reads, "hdr"), (True, writes, "data")):
+            appends = [a for a in harness.appends if a["write"] == int(write)]
+            assert len(appends) == len(issued)
+            expected = []
+            for req, append in zip(issued, appends):
+                outcome = aperture_decode(req.addr, base, mapped)
+                assert (append["token"] < NUM_TAGS) == (outcome is not None), (hex(base), hex(req.addr))
+                if outcome is not None:
+                    expected.append(outcome)
+            got = [(h["dst"], h["addr"]) for h in harness.headers if h["lane"] == lane]
+            assert got == expected, (hex(base), write)
+        assert len(harness.beats) == len([h for h in harness.headers if h["lane"] == "data"])
+
+
+@cocotb.test()
+async def reads_stream_behind_withheld_write(dut):
+    harness = await start(dut)
+
+    # The AW is staged with half of its data, and the rest is withheld
+    write = harness.write(2, window_addr(1, 0x100), 3, seed=3)
+    while harness.w_accepted < 2:
+        await harness.cycles(1)
+    harness.w_hold = True
+
+    count = 96
+    for n in range(count):
+        harness.read(8 + n % 16 if n < count // 2 else 3, window_addr(n % 8, n * 64 % 4096))
+    await harness.cycles(count + 40)
+    assert not harness.ar and harness.w_accepted == 2
+    read_headers = [h for h in harness.headers if h["lane"] == "hdr"]
+    assert len(read_headers) == count
+    assert not [h for h in harness.headers if h["lane"] == "data"]
+    accept_span = harness.ar_accept_cycles[-1] - harness.ar_accept_cycles[-count] + 1
+    send_span = read_headers[-1]["cycle"] - read_headers[0]["cycle"] + 1
+    assert accept_span == count, f"{count} ARs took {accept_span} cycles"
+    assert send_span == count, f"{count} reads took {send_span} cycles on the header lane"
+    for n, header in enumerate(read_headers):
+        check_request_header(header, False, n % 8, n * 64 % 4096, tclass=3 if n >= count // 2 else 0)
+
+    harness.w_hold = False
+    await harness.settle()
+    expected_write_beats(harness, [write])
