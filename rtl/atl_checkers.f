@@ -2,6 +2,7 @@ rtl/checkers/atl_health_chk.sv
 rtl/checkers/atl_ingress_chk.sv
 rtl/checkers/atl_link_chk.sv
 rtl/checkers/atl_ort_chk.sv
+rtl/checkers/atl_ort_formal_chk.sv
 rtl/checkers/atl_regs_chk.sv
 rtl/checkers/atl_rob_chk.sv
 rtl/checkers/atl_rsp_match_chk.sv
