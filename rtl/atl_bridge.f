@@ -48,6 +48,7 @@ rtl/link/atl_link_rx.sv
 rtl/link/atl_link_rxq.sv
 rtl/link/atl_link_tx.sv
 rtl/regs/atl_regs.sv
+rtl/completer/atl_completer_slots.sv
 rtl/completer/atl_completer.sv
 rtl/completer/atl_completer_drain.sv
 rtl/completer/atl_completer_lists.sv

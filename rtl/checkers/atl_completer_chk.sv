@@ -20,7 +20,9 @@ module atl_completer_chk (
     input logic [ 85:0] aw_payload,
     input logic         wvalid,
     input logic         wready,
-    input logic [576:0] w_payload
+    input logic [576:0] w_payload,
+    input logic         rready,
+    input logic         bready
 );
 
   import atl_pkg::*;
@@ -154,6 +156,10 @@ module atl_completer_chk (
   assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
       w_payload
   ));
+  a_no_response_taken_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !rready && !bready);
+  a_no_request_taken_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !inb_ready);
   a_no_start_while_blocked :
   assert property (@(posedge clk) disable iff (!rst_n) lp_block |-> !(req_in || marker_in));
 
@@ -179,5 +185,7 @@ bind atl_completer atl_completer_chk u_completer_chk (
     .aw_payload({m_axi.awid, m_axi.awaddr, m_axi.awlen, m_axi.awprot, m_axi.awsize}),
     .wvalid    (m_axi.wvalid),
     .wready    (m_axi.wready),
-    .w_payload ({m_axi.wdata, m_axi.wstrb, m_axi.wlast})
+    .w_payload ({m_axi.wdata, m_axi.wstrb, m_axi.wlast}),
+    .rready    (m_axi.rready),
+    .bready    (m_axi.bready)
 );

@@ -1,8 +1,9 @@
 // Completer of the bridge build: serves inbound requests from local memory.
 // Each request takes a slot, goes out on the AXI4 master, and joins its ID's
-// read or write list until local memory answers. Read bursts are gathered in
-// data chunks and sent as one response message. A local timeout answers a slot
-// with an error and leaves it in its list until the late response is dropped.
+// read or write list until local memory answers. R and B pass through register
+// slices first, so the list lookups start from flops. Read bursts are gathered
+// in data chunks and sent as one response message, and a local timeout answers
+// a slot with an error and drops its late response.
 module atl_completer #(
     parameter  int unsigned NUM_SLOTS   = atl_pkg::NUM_CPL_SLOTS,
     parameter  int unsigned NUM_CHUNKS  = 16,
@@ -80,62 +81,54 @@ module atl_completer #(
 
   // Slot state
   logic        [NUM_SLOTS-1:0] busy;
-  logic        [NUM_SLOTS-1:0] queued;
-  logic        [NUM_SLOTS-1:0] sent;
-  logic        [NUM_SLOTS-1:0] mem_done;
-  logic        [NUM_SLOTS-1:0] timed_out;
-  logic        [NUM_SLOTS-1:0] has_chunk;
-  logic        [  CHUNK_W-1:0] slot_chunk [NUM_SLOTS];
-  logic        [    LEN_W-1:0] slot_beat  [NUM_SLOTS];
-  rsp_status_e                 slot_status[NUM_SLOTS];
-
-  // Free slot, lowest index first
+  logic        [NUM_SLOTS-1:0] waiting;
+  logic        [NUM_SLOTS-1:0] unanswered;
   logic        [   SLOT_W-1:0] free_slot;
   logic                        free_found;
-
-  always_comb begin
-    free_slot  = '0;
-    free_found = 1'b0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (!busy[s]) begin
-        free_slot  = SLOT_W'(s);
-        free_found = 1'b1;
-      end
-    end
-  end
+  logic                        rd_timed_out;
+  logic                        rd_has_chunk;
+  logic        [  CHUNK_W-1:0] rd_chunk;
+  logic        [    LEN_W-1:0] rd_beat;
+  rsp_status_e                 rd_status;
+  logic                        wr_timed_out;
 
   // Inbound requests
-  logic      ar_room;
-  logic      aw_room;
-  logic      w_room;
-  logic      marker_room;
-  logic      in_write;
-  logic      in_accept;
-  logic      in_start;
-  logic      in_read;
-  logic      in_wrreq;
-  logic      in_marker;
-  logic      alloc;
-  logic      w_push;
-  msg_type_e in_type;
+  logic                        ar_room;
+  logic                        aw_room;
+  logic                        w_room;
+  logic                        marker_room;
+  logic                        in_write;
+  logic                        in_ready;
+  logic                        in_accept;
+  logic                        in_start;
+  logic                        in_read;
+  logic                        in_wrreq;
+  logic                        in_marker;
+  logic                        alloc;
+  logic                        w_push;
+  msg_type_e                   in_type;
 
   assign in_type = inb.hdr.mtype;
 
   always_comb begin
-    inb.ready = 1'b1;
+    in_ready = 1'b1;
     if (inb.sop) begin
       unique case (in_type)
-        MSG_RD_REQ:       inb.ready = !pwr.lp_block && free_found && ar_room;
-        MSG_WR_REQ:       inb.ready = !pwr.lp_block && free_found && aw_room && w_room;
-        MSG_DRAIN_MARKER: inb.ready = !pwr.lp_block && marker_room;
-        default:          inb.ready = 1'b1;
+        MSG_RD_REQ:       in_ready = !pwr.lp_block && free_found && ar_room;
+        MSG_WR_REQ:       in_ready = !pwr.lp_block && free_found && aw_room && w_room;
+        MSG_DRAIN_MARKER: in_ready = !pwr.lp_block && marker_room;
+        default:          in_ready = 1'b1;
       endcase
     end else if (in_write) begin
-      inb.ready = w_room;
+      in_ready = w_room;
     end
   end
 
-  assign in_accept = inb.valid & inb.ready;
+  // Reset gates only the ready that leaves the unit. It arrives late, so it is
+  // kept off the allocation path, and whatever an accept in reset could write
+  // is either reset or unused until the next allocation.
+  assign inb.ready = rst_n & in_ready;
+  assign in_accept = inb.valid & in_ready;
   assign in_start  = in_accept & inb.sop;
   assign in_read   = in_start && (in_type == MSG_RD_REQ);
   assign in_wrreq  = in_start && (in_type == MSG_WR_REQ);
@@ -268,6 +261,66 @@ module atl_completer #(
       .wr_mask('1)
   );
 
+  // R and B register slices
+  typedef struct packed {
+    logic [ID_W-1:0]   id;
+    logic [DATA_W-1:0] data;
+    logic [1:0]        resp;
+    logic              last;
+  } rbeat_t;
+
+  typedef struct packed {
+    logic [ID_W-1:0] id;
+    logic [1:0]      resp;
+  } bbeat_t;
+
+  rbeat_t r_beat;
+  logic   r_valid;
+  logic   r_room;
+  logic   r_take;
+  bbeat_t b_beat;
+  logic   b_valid;
+  logic   b_room;
+  logic   b_take;
+
+  // Ready comes straight from the slice occupancy, so nothing on the R or B
+  // inputs reaches rready or bready, and both stay low in reset.
+  assign m_axi.rready = rst_n & r_room;
+  assign m_axi.bready = rst_n & b_room;
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // Slice occupancies are not needed
+  atl_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(rbeat_t))
+  ) u_r_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (m_axi.rvalid & m_axi.rready),
+      .in_ready (r_room),
+      .in_data  ({m_axi.rid, m_axi.rdata, m_axi.rresp, m_axi.rlast}),
+      .out_valid(r_valid),
+      .out_ready(r_take),
+      .out_data (r_beat),
+      .count    ()
+  );
+
+  atl_fifo #(
+      .DEPTH(2),
+      .WIDTH($bits(bbeat_t))
+  ) u_b_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (m_axi.bvalid & m_axi.bready),
+      .in_ready (b_room),
+      .in_data  ({m_axi.bid, m_axi.bresp}),
+      .out_valid(b_valid),
+      .out_ready(b_take),
+      .out_data (b_beat),
+      .count    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
   // Slot lists per ID
   logic [SLOT_W-1:0] rd_slot;
   logic [SLOT_W-1:0] wr_slot;
@@ -285,10 +338,10 @@ module atl_completer #(
       .append_write(in_wrreq),
       .append_id   (in_addr.id),
       .append_slot (free_slot),
-      .rd_id       (m_axi.rid),
+      .rd_id       (r_beat.id),
       .rd_pop      (r_last),
       .rd_head     (rd_slot),
-      .wr_id       (m_axi.bid),
+      .wr_id       (b_beat.id),
       .wr_pop      (b_accept),
       .wr_head     (wr_slot)
   );
@@ -326,23 +379,16 @@ module atl_completer #(
   rd_done_t    rd_done_in;
   rd_done_t    rd_done_head;
 
-  assign r_late = timed_out[rd_slot];
-  assign r_needs_chunk = !r_late && !has_chunk[rd_slot];
-  assign m_axi.rready = !r_needs_chunk || chunk_found;
-  assign r_accept = m_axi.rvalid & m_axi.rready;
-  assign r_last = r_accept & m_axi.rlast;
+  assign r_late = rd_timed_out;
+  assign r_needs_chunk = !r_late && !rd_has_chunk;
+  assign r_take = !r_needs_chunk || chunk_found;
+  assign r_accept = r_valid & r_take;
+  assign r_last = r_accept & r_beat.last;
   assign chunk_take = r_accept & r_needs_chunk;
-  assign r_chunk = has_chunk[rd_slot] ? slot_chunk[rd_slot] : chunk_new;
-  assign r_status = (slot_status[rd_slot] != RSP_OKAY) ? slot_status[rd_slot] : status_of(
-      m_axi.rresp
-  );
+  assign r_chunk = rd_has_chunk ? rd_chunk : chunk_new;
+  assign r_status = (rd_status != RSP_OKAY) ? rd_status : status_of(r_beat.resp);
 
-  assign rd_done_in = '{
-          slot: rd_slot,
-          chunk: r_chunk,
-          status: r_status,
-          beats_m1: slot_beat[rd_slot]
-      };
+  assign rd_done_in = '{slot: rd_slot, chunk: r_chunk, status: r_status, beats_m1: rd_beat};
 
   atl_ram_1r1w #(
       .WORDS(NUM_CHUNKS * 4),
@@ -353,8 +399,8 @@ module atl_completer #(
       .rd_addr(data_rd_addr),
       .rd_data(data_rd_data),
       .wr_en  (r_accept & ~r_late),
-      .wr_addr({r_chunk, slot_beat[rd_slot]}),
-      .wr_data(m_axi.rdata),
+      .wr_addr({r_chunk, rd_beat}),
+      .wr_data(r_beat.data),
       .wr_mask('1)
   );
 
@@ -384,10 +430,10 @@ module atl_completer #(
   wr_done_t wr_done_in;
   wr_done_t wr_done_head;
 
-  assign b_late       = timed_out[wr_slot];
-  assign m_axi.bready = wr_done_room;
-  assign b_accept     = m_axi.bvalid & m_axi.bready;
-  assign wr_done_in   = '{slot: wr_slot, status: status_of(m_axi.bresp)};
+  assign b_late     = wr_timed_out;
+  assign b_take     = wr_done_room;
+  assign b_accept   = b_valid & b_take;
+  assign wr_done_in = '{slot: wr_slot, status: status_of(b_beat.resp)};
 
   /* verilator lint_off PINCONNECTEMPTY */
   atl_fifo #(
@@ -425,7 +471,7 @@ module atl_completer #(
       .epoch_ticks  (cfg.local_epoch_ticks),
       .alloc_valid  (alloc),
       .alloc_slot   (free_slot),
-      .waiting      (busy & ~queued),
+      .waiting      (waiting),
       .due_slot     (due_slot),
       .due_cancel   (due_cancel),
       .timeout_valid(timeout_valid),
@@ -451,7 +497,7 @@ module atl_completer #(
       .alloc_valid (alloc),
       .alloc_slot  (free_slot),
       .alloc_src   (inb.hdr.src),
-      .unanswered  (busy & ~sent),
+      .unanswered  (unanswered),
       .sent_valid  (sent_valid),
       .sent_slot   (sent_slot),
       .marker_room (marker_room),
@@ -504,14 +550,47 @@ module atl_completer #(
       .busy            (tx_busy)
   );
 
+  // Slot flags
+  atl_completer_slots #(
+      .NUM_SLOTS (NUM_SLOTS),
+      .NUM_CHUNKS(NUM_CHUNKS)
+  ) u_slots (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .free_slot   (free_slot),
+      .free_found  (free_found),
+      .alloc       (alloc),
+      .r_accept    (r_accept),
+      .r_last      (r_beat.last),
+      .rd_slot     (rd_slot),
+      .chunk_take  (chunk_take),
+      .chunk_new   (chunk_new),
+      .r_status    (r_status),
+      .rd_timed_out(rd_timed_out),
+      .rd_has_chunk(rd_has_chunk),
+      .rd_chunk    (rd_chunk),
+      .rd_beat     (rd_beat),
+      .rd_status   (rd_status),
+      .b_accept    (b_accept),
+      .wr_slot     (wr_slot),
+      .wr_timed_out(wr_timed_out),
+      .sent_valid  (sent_valid),
+      .sent_slot   (sent_slot),
+      .fire_valid  (timeout_fired),
+      .fire_slot   (due_slot),
+      .busy        (busy),
+      .waiting     (waiting),
+      .unanswered  (unanswered)
+  );
+
   // Chunk ownership
   always_comb begin
     chunk_release = '0;
     if (chunk_free_valid) begin
       chunk_release[chunk_free] = 1'b1;
     end
-    if (r_last && r_late && has_chunk[rd_slot]) begin
-      chunk_release[slot_chunk[rd_slot]] = 1'b1;
+    if (r_last && r_late && rd_has_chunk) begin
+      chunk_release[rd_chunk] = 1'b1;
     end
   end
 
@@ -520,78 +599,6 @@ module atl_completer #(
       chunk_busy <= '0;
     end else if (chunk_take || (chunk_release != '0)) begin
       chunk_busy <= (chunk_busy & ~chunk_release) | (NUM_CHUNKS'(chunk_take) << chunk_new);
-    end
-  end
-
-  // Slot flags
-  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot
-    logic take;
-    logic r_here;
-    logic r_end;
-    logic b_end;
-    logic late_end;
-    logic send_here;
-    logic fire_here;
-    logic release_slot;
-
-    assign take = alloc && (free_slot == SLOT_W'(s));
-    assign r_here = r_accept && (rd_slot == SLOT_W'(s));
-    assign r_end = r_here && m_axi.rlast;
-    assign b_end = b_accept && (wr_slot == SLOT_W'(s));
-    assign late_end = (r_end | b_end) & timed_out[s];
-    assign send_here = sent_valid && (sent_slot == SLOT_W'(s));
-    assign fire_here = timeout_fired && (due_slot == SLOT_W'(s));
-    assign release_slot = (send_here & (mem_done[s] | late_end)) | (late_end & (sent[s] | send_here));
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        busy[s] <= 1'b0;
-      end else if (take | release_slot) begin
-        busy[s] <= take;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (take) begin
-        queued[s]    <= 1'b0;
-        sent[s]      <= 1'b0;
-        mem_done[s]  <= 1'b0;
-        timed_out[s] <= 1'b0;
-      end else begin
-        if (r_end | b_end | fire_here) begin
-          queued[s] <= 1'b1;
-        end
-        if (send_here) begin
-          sent[s] <= 1'b1;
-        end
-        if (r_end | b_end) begin
-          mem_done[s] <= 1'b1;
-        end
-        if (fire_here) begin
-          timed_out[s] <= 1'b1;
-        end
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        has_chunk[s] <= 1'b0;
-      end else if (take | (chunk_take & r_here) | (r_end & timed_out[s] & has_chunk[s])) begin
-        has_chunk[s] <= chunk_take & r_here;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (take) begin
-        slot_beat[s]   <= '0;
-        slot_status[s] <= RSP_OKAY;
-      end else if (r_here) begin
-        slot_beat[s]   <= slot_beat[s] + 1'b1;
-        slot_status[s] <= r_status;
-      end
-      if (chunk_take & r_here) begin
-        slot_chunk[s] <= chunk_new;
-      end
     end
   end
 
@@ -616,6 +623,7 @@ module atl_completer #(
   end
 
   assign pwr.completer_busy = (|busy) | markers_open | tx_busy | in_write | m_axi.arvalid |
-      m_axi.awvalid | m_axi.wvalid | rd_done_valid | wr_done_valid | timeout_valid;
+      m_axi.awvalid | m_axi.wvalid | r_valid | b_valid | rd_done_valid | wr_done_valid |
+      timeout_valid;
 
 endmodule

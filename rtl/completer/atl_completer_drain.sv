@@ -27,6 +27,10 @@ module atl_completer_drain #(
 
   import atl_pkg::*;
 
+  localparam int unsigned GROUP_SIZE = (NUM_SLOTS < 32) ? NUM_SLOTS : 32;
+  localparam int unsigned NUM_GROUPS = NUM_SLOTS / GROUP_SIZE;
+  localparam int unsigned GROUP_W = $clog2(GROUP_SIZE);
+
   logic     [      NODE_W-1:0] slot_src     [  NUM_SLOTS];
   logic     [   NUM_SLOTS-1:0] sent_mask;
   logic     [   NUM_SLOTS-1:0] source_match;
@@ -41,10 +45,30 @@ module atl_completer_drain #(
   logic     [MARKER_IDX_W-1:0] answer_index;
   logic                        answer_found;
 
-  // Source of every slot
-  always_ff @(posedge clk) begin
-    if (alloc_valid) begin
-      slot_src[alloc_slot] <= alloc_src;
+  // Source of every slot, in gated groups of slots
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_src_group
+    logic group_en;
+    logic group_clk;
+
+    assign group_en = alloc_valid && ((alloc_slot >> GROUP_W) == SLOT_W'(g));
+
+    atl_clock_gate u_gate (
+        .clk      (clk),
+        .en       (group_en),
+        .test_en  (1'b0),
+        .clk_gated(group_clk)
+    );
+
+    for (genvar i = 0; i < GROUP_SIZE; i++) begin : g_src
+      logic [NODE_W-1:0] src_q;
+
+      always_ff @(posedge group_clk) begin
+        if (group_en && (alloc_slot == SLOT_W'(g * GROUP_SIZE + i))) begin
+          src_q <= alloc_src;
+        end
+      end
+
+      assign slot_src[g*GROUP_SIZE+i] = src_q;
     end
   end
 
@@ -78,10 +102,21 @@ module atl_completer_drain #(
   for (genvar m = 0; m < NUM_MARKERS; m++) begin : g_tracker
     logic take;
     logic clear;
+    logic tracker_en;
+    logic tracker_clk;
 
     assign done[m] = open[m] & ~(|waits[m]);
     assign take    = marker_valid && (free_index == MARKER_IDX_W'(m));
     assign clear   = answer_take && (answer_index == MARKER_IDX_W'(m));
+
+    assign tracker_en = take | (open[m] & sent_valid);
+
+    atl_clock_gate u_gate (
+        .clk      (clk),
+        .en       (tracker_en),
+        .test_en  (1'b0),
+        .clk_gated(tracker_clk)
+    );
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -92,14 +127,20 @@ module atl_completer_drain #(
     end
 
     // A response sent in the marker's own cycle is already ahead of it
-    always_ff @(posedge clk) begin
+    logic     [NUM_SLOTS-1:0] waits_q;
+    atl_hdr_t                 hdr_q;
+
+    always_ff @(posedge tracker_clk) begin
       if (take) begin
-        waits[m]      <= unanswered & source_match & ~sent_mask;
-        opened_hdr[m] <= marker_hdr;
+        waits_q <= unanswered & source_match & ~sent_mask;
+        hdr_q   <= marker_hdr;
       end else if (open[m] && sent_valid) begin
-        waits[m] <= waits[m] & ~sent_mask;
+        waits_q <= waits_q & ~sent_mask;
       end
     end
+
+    assign waits[m]      = waits_q;
+    assign opened_hdr[m] = hdr_q;
   end
 
   assign marker_room  = free_found;

@@ -1,6 +1,7 @@
 // Per-ID read and write lists of completer slots, in local issue order.
 // Local memory answers each ID in order per channel, so the head of a list is
-// always the slot that the next R burst or B response belongs to.
+// always the slot that the next R burst or B response belongs to. Heads, tails
+// and links are kept in groups of IDs or slots, each behind its own clock gate.
 module atl_completer_lists #(
     parameter  int unsigned NUM_SLOTS = atl_pkg::NUM_CPL_SLOTS,
     parameter  int unsigned ID_W      = atl_pkg::AXI_ID_W,
@@ -24,6 +25,13 @@ module atl_completer_lists #(
   localparam int unsigned CH_RD = 0;
   localparam int unsigned CH_WR = 1;
 
+  localparam int unsigned ID_GROUP = (NUM_IDS < 32) ? NUM_IDS : 32;
+  localparam int unsigned NUM_ID_GROUPS = NUM_IDS / ID_GROUP;
+  localparam int unsigned ID_GROUP_W = $clog2(ID_GROUP);
+  localparam int unsigned SLOT_GROUP = (NUM_SLOTS < 32) ? NUM_SLOTS : 32;
+  localparam int unsigned NUM_SLOT_GROUPS = NUM_SLOTS / SLOT_GROUP;
+  localparam int unsigned SLOT_GROUP_W = $clog2(SLOT_GROUP);
+
   logic [ SLOT_W-1:0] head     [        2] [NUM_IDS];
   logic [ SLOT_W-1:0] tail     [        2] [NUM_IDS];
   logic [NUM_IDS-1:0] nonempty [        2];
@@ -43,46 +51,103 @@ module atl_completer_lists #(
   assign rd_head       = head[CH_RD][rd_id];
   assign wr_head       = head[CH_WR][wr_id];
 
-  // Links between slots; a slot sits in one list at a time. The tail of an
+  // Links between slots. A slot sits in one list at a time. The tail of an
   // empty list is stale and may name a slot of another list, so it is not
   // written through.
-  always_ff @(posedge clk) begin
-    if (append_valid && nonempty[append_write][append_id]) begin
-      next_slot[tail[append_write][append_id]] <= append_slot;
+  logic              link_valid;
+  logic [SLOT_W-1:0] link_slot;
+
+  assign link_valid = append_valid && nonempty[append_write][append_id];
+  assign link_slot  = tail[append_write][append_id];
+
+  for (genvar g = 0; g < NUM_SLOT_GROUPS; g++) begin : g_link_group
+    logic group_en;
+    logic group_clk;
+
+    assign group_en = link_valid && ((link_slot >> SLOT_GROUP_W) == SLOT_W'(g));
+
+    atl_clock_gate u_gate (
+        .clk      (clk),
+        .en       (group_en),
+        .test_en  (1'b0),
+        .clk_gated(group_clk)
+    );
+
+    for (genvar i = 0; i < SLOT_GROUP; i++) begin : g_link
+      logic [SLOT_W-1:0] next_q;
+
+      always_ff @(posedge group_clk) begin
+        if (group_en && (link_slot == SLOT_W'(g * SLOT_GROUP + i))) begin
+          next_q <= append_slot;
+        end
+      end
+
+      assign next_slot[g*SLOT_GROUP+i] = next_q;
     end
   end
 
   for (genvar c = 0; c < 2; c++) begin : g_channel
     logic              pop_single;
-    logic              same_id;
     logic [SLOT_W-1:0] pop_head;
+    logic [SLOT_W-1:0] pop_next;
 
     assign pop_head   = head[c][pop_id[c]];
     assign pop_single = pop_head == tail[c][pop_id[c]];
-    assign same_id    = append[c] && pop[c] && (append_id == pop_id[c]);
+    assign pop_next   = next_slot[pop_head];
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        nonempty[c] <= '0;
-      end else begin
-        if (pop[c] && pop_single && !same_id) begin
-          nonempty[c][pop_id[c]] <= 1'b0;
-        end
-        if (append[c]) begin
-          nonempty[c][append_id] <= 1'b1;
-        end
-      end
-    end
+    for (genvar g = 0; g < NUM_ID_GROUPS; g++) begin : g_id_group
+      logic group_en;
+      logic group_clk;
 
-    always_ff @(posedge clk) begin
-      if (pop[c] && !(same_id && pop_single)) begin
-        head[c][pop_id[c]] <= next_slot[pop_head];
-      end
-      if (append[c]) begin
-        tail[c][append_id] <= append_slot;
-        if (!nonempty[c][append_id] || (same_id && pop_single)) begin
-          head[c][append_id] <= append_slot;
+      // Reset clears the nonempty flags, so it needs the clock too
+      assign group_en = !rst_n ||
+          (pop[c] && ((pop_id[c] >> ID_GROUP_W) == ID_W'(g))) ||
+          (append[c] && ((append_id >> ID_GROUP_W) == ID_W'(g)));
+
+      atl_clock_gate u_gate (
+          .clk      (clk),
+          .en       (group_en),
+          .test_en  (1'b0),
+          .clk_gated(group_clk)
+      );
+
+      for (genvar i = 0; i < ID_GROUP; i++) begin : g_id
+        localparam int unsigned ID = g * ID_GROUP + i;
+
+        logic              pop_here;
+        logic              append_here;
+        logic              nonempty_q;
+        logic [SLOT_W-1:0] head_q;
+        logic [SLOT_W-1:0] tail_q;
+
+        assign pop_here    = pop[c] && (pop_id[c] == ID_W'(ID));
+        assign append_here = append[c] && (append_id == ID_W'(ID));
+
+        always_ff @(posedge group_clk) begin
+          if (!rst_n) begin
+            nonempty_q <= 1'b0;
+          end else if (append_here) begin
+            nonempty_q <= 1'b1;
+          end else if (pop_here && pop_single) begin
+            nonempty_q <= 1'b0;
+          end
         end
+
+        // An append to a list that empties in the same cycle starts it afresh
+        always_ff @(posedge group_clk) begin
+          if (append_here && (!nonempty_q || (pop_here && pop_single))) begin
+            head_q <= append_slot;
+          end else if (pop_here && !pop_single) begin
+            head_q <= pop_next;
+          end
+          if (append_here) begin
+            tail_q <= append_slot;
+          end
+        end
+
+        assign nonempty[c][ID] = nonempty_q;
+        assign head[c][ID]     = head_q;
+        assign tail[c][ID]     = tail_q;
       end
     end
   end

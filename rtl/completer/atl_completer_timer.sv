@@ -23,6 +23,9 @@ module atl_completer_timer #(
 
   localparam int unsigned EPOCH_W = atl_pkg::EPOCH_W;
   localparam logic [EPOCH_W-1:0] DUE_AGE = EPOCH_W'(33);
+  localparam int unsigned GROUP_SIZE = (NUM_SLOTS < 32) ? NUM_SLOTS : 32;
+  localparam int unsigned NUM_GROUPS = NUM_SLOTS / GROUP_SIZE;
+  localparam int unsigned GROUP_W = $clog2(GROUP_SIZE);
 
   logic [       15:0] tick_count;
   logic [EPOCH_W-1:0] epoch;
@@ -48,10 +51,30 @@ module atl_completer_timer #(
     end
   end
 
-  // Issue epochs
-  always_ff @(posedge clk) begin
-    if (alloc_valid) begin
-      stamp[alloc_slot] <= epoch;
+  // Issue epochs, in gated groups of slots
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_stamp_group
+    logic group_en;
+    logic group_clk;
+
+    assign group_en = alloc_valid && ((alloc_slot >> GROUP_W) == SLOT_W'(g));
+
+    atl_clock_gate u_gate (
+        .clk      (clk),
+        .en       (group_en),
+        .test_en  (1'b0),
+        .clk_gated(group_clk)
+    );
+
+    for (genvar i = 0; i < GROUP_SIZE; i++) begin : g_stamp
+      logic [EPOCH_W-1:0] stamp_q;
+
+      always_ff @(posedge group_clk) begin
+        if (group_en && (alloc_slot == SLOT_W'(g * GROUP_SIZE + i))) begin
+          stamp_q <= epoch;
+        end
+      end
+
+      assign stamp[g*GROUP_SIZE+i] = stamp_q;
     end
   end
 

@@ -1,4 +1,4 @@
-"""Unit tests of atl_completer with an AXI RAM as local memory."""
+"""Unit tests of atl_completer against an AXI RAM or a scripted local memory."""
 import itertools
 import random
 
@@ -9,7 +9,8 @@ from cocotbext.axi import AxiBus, AxiRam
 
 MSG_RD_REQ, MSG_WR_REQ, MSG_DRAIN_MARKER = 0, 1, 2
 MSG_RD_RSP, MSG_WR_RSP, MSG_DRAIN_ANSWER = 4, 5, 6
-RSP_OKAY, RSP_TIMEOUT = 0, 3
+RSP_OKAY, RSP_SLVERR, RSP_DECERR, RSP_TIMEOUT = 0, 1, 2, 3
+AXI_OKAY, AXI_SLVERR, AXI_DECERR = 0, 2, 3
 SRC_NODE = 0x2A5
 LOCAL_BASE = 0x40000
 READ_REGION = 0x0
@@ -56,10 +57,12 @@ class Request:
 
 
 class Bench:
-    def __init__(self, dut):
+    def __init__(self, dut, ram=True):
         self.dut = dut
-        self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
-                          reset_active_level=False, size=1 << 20)
+        self.ram = None
+        if ram:
+            self.ram = AxiRam(AxiBus.from_prefix(dut, "m_axi"), dut.clk, dut.rst_n,
+                              reset_active_level=False, size=1 << 20)
         self.responses = []     # (cycle, beats)
         self.accepted = []      # (cycle, request)
         self.cycle = 0
@@ -67,8 +70,9 @@ class Bench:
         self.late_drops = 0
         self.timeouts = 0
         self.queue = []
+        self.hold = False
 
-    async def start(self):
+    async def start(self, reset_cycles=5):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2, unit="ns").start())
         dut.rst_n.value = 0
@@ -78,8 +82,14 @@ class Bench:
         dut.tick.value = 0
         dut.lp_block.value = 0
         dut.inb_valid.value = 0
+        dut.inb_sop.value = 0
+        dut.inb_eop.value = 0
+        dut.inb_beats_m1.value = 0
+        dut.inb_hdr.value = 0
+        dut.inb_data.value = 0
+        dut.inb_be.value = 0
         dut.cpl_ready.value = 0
-        for _ in range(5):
+        for _ in range(reset_cycles):
             await RisingEdge(dut.clk)
         dut.rst_n.value = 1
         cocotb.start_soon(self.monitor())
@@ -93,6 +103,9 @@ class Bench:
             self.cycle += 1
             dut.cpl_ready.value = int(random.random() < self.ready_rate)
             await ReadOnly()
+            if dut.rst_n.value == 0:
+                partial = None
+                continue
             self.late_drops += int(dut.cpl_late_dropped.value)
             self.timeouts += int(dut.cpl_local_timeout.value)
             if dut.cpl_valid.value == 1 and dut.cpl_ready.value == 1:
@@ -113,6 +126,15 @@ class Bench:
         current = None
         while True:
             await RisingEdge(dut.clk)
+            if self.hold:
+                current = None
+                taken = False
+                continue
+            if dut.rst_n.value == 0:
+                dut.inb_valid.value = 0
+                current = None
+                taken = False
+                continue
             if taken:
                 current[1].pop(0)
                 if not current[1]:
@@ -401,3 +423,284 @@ async def test_low_power_block(dut):
     await bench.wait_idle()
     table = index_responses(bench)
     check_response(bench, request, table[(MSG_RD_RSP, 4, 1)][1], read_words=expected)
+
+
+class ScriptedMemory:
+    """Local memory whose response codes the test sets per burst and beat.
+
+    Bursts are answered in the order they were accepted, which keeps the
+    per-ID order that AXI asks for. Data comes from a plain dict of words,
+    and a burst without an entry in `faults` answers OKAY on every beat.
+    """
+
+    def __init__(self, dut, latency=6):
+        self.dut = dut
+        self.latency = latency
+        self.words = {}
+        self.faults = {}
+        self.reads = []
+        self.writes = []
+        self.r_beats = []
+        self.b_queue = []
+        self.pause = 0.0
+        self.written = {}
+
+    def word(self, addr):
+        return self.words.setdefault(addr, random.getrandbits(512))
+
+    def read_codes(self, addr, length):
+        return self.faults.get(addr, [AXI_OKAY] * (length + 1))
+
+    def write_code(self, addr):
+        return self.faults.get(addr, [AXI_OKAY])[0]
+
+    def clear(self):
+        self.reads.clear()
+        self.writes.clear()
+        self.r_beats.clear()
+        self.b_queue.clear()
+
+    async def run(self):
+        dut = self.dut
+        cycle = 0
+        in_reset = True
+        ar_fire = aw_fire = w_fire = r_fire = b_fire = False
+        w_burst = None
+        for name in ("arready", "awready", "wready", "rvalid", "bvalid"):
+            getattr(dut, f"m_axi_{name}").value = 0
+        while True:
+            await RisingEdge(dut.clk)
+            cycle += 1
+            if in_reset:
+                self.clear()
+                w_burst = None
+            else:
+                if ar_fire:
+                    self.reads.append((cycle + self.latency, ar))
+                if aw_fire:
+                    self.writes.append(aw)
+                if w_fire:
+                    w_burst = (w_burst or []) + [w_beat]
+                    if w_beat[1]:
+                        addr, ident, _ = self.writes.pop(0)
+                        for n, (data, _) in enumerate(w_burst):
+                            self.written[addr + 64 * n] = data
+                        self.b_queue.append((cycle + self.latency, ident, self.write_code(addr)))
+                        w_burst = None
+                if r_fire:
+                    self.r_beats.pop(0)
+                if b_fire:
+                    self.b_queue.pop(0)
+            while self.reads and self.reads[0][0] <= cycle:
+                _, (addr, ident, length) = self.reads.pop(0)
+                codes = self.read_codes(addr, length)
+                for n in range(length + 1):
+                    self.r_beats.append((ident, self.word(addr + 64 * n), codes[n], n == length))
+
+            # Drive the channels for this cycle
+            dut.m_axi_arready.value = int(random.random() >= self.pause)
+            dut.m_axi_awready.value = int(random.random() >= self.pause)
+            dut.m_axi_wready.value = int(bool(self.writes) and random.random() >= self.pause)
+            r_show = bool(self.r_beats) and random.random() >= self.pause
+            dut.m_axi_rvalid.value = int(r_show)
+            if r_show:
+                ident, data, code, last = self.r_beats[0]
+                dut.m_axi_rid.value = ident
+                dut.m_axi_rdata.value = data
+                dut.m_axi_rresp.value = code
+                dut.m_axi_rlast.value = int(last)
+            b_show = bool(self.b_queue) and self.b_queue[0][0] <= cycle and \
+                random.random() >= self.pause
+            dut.m_axi_bvalid.value = int(b_show)
+            if b_show:
+                dut.m_axi_bid.value = self.b_queue[0][1]
+                dut.m_axi_bresp.value = self.b_queue[0][2]
+
+            await ReadOnly()
+            in_reset = dut.rst_n.value == 0
+            ar_fire = dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 1
+            aw_fire = dut.m_axi_awvalid.value == 1 and dut.m_axi_awready.value == 1
+            w_fire = dut.m_axi_wvalid.value == 1 and dut.m_axi_wready.value == 1
+            r_fire = r_show and dut.m_axi_rready.value == 1
+            b_fire = b_show and dut.m_axi_bready.value == 1
+            if ar_fire:
+                ar = (int(dut.m_axi_araddr.value), int(dut.m_axi_arid.value),
+                      int(dut.m_axi_arlen.value))
+            if aw_fire:
+                aw = (int(dut.m_axi_awaddr.value), int(dut.m_axi_awid.value),
+                      int(dut.m_axi_awlen.value))
+            if w_fire:
+                w_beat = (int(dut.m_axi_wdata.value), dut.m_axi_wlast.value == 1)
+
+
+@cocotb.test()
+async def test_local_memory_errors(dut):
+    """SLVERR and DECERR from local memory come back as the response status."""
+    bench = Bench(dut, ram=False)
+    memory = ScriptedMemory(dut)
+    cocotb.start_soon(memory.run())
+    await bench.start()
+    bench.ready_rate = 0.8
+    memory.pause = 0.2
+    requests = []
+    codes = {}
+    tags = itertools.count()
+    places = itertools.count()
+    for src in (6, 7, 300, 6 + 256):
+        for _ in range(12):
+            tag = next(tags)
+            kind = random.choice((MSG_RD_REQ, MSG_WR_REQ))
+            make = read_request if kind == MSG_RD_REQ else write_request
+            request = make(bench, src, tag)
+            if kind == MSG_RD_REQ:
+                request.addr = READ_REGION + next(places) * 256
+            choice = random.choice(("okay", "slverr", "decerr", "one_beat"))
+            local = LOCAL_BASE + request.addr
+            beats = request.len + 1 if kind == MSG_RD_REQ else 1
+            if choice == "okay":
+                expected = RSP_OKAY
+            elif choice == "one_beat":
+                # A single bad beat anywhere in the burst decides the status
+                bad = random.randrange(beats)
+                code = random.choice((AXI_SLVERR, AXI_DECERR))
+                memory.faults[local] = [code if n == bad else AXI_OKAY for n in range(beats)]
+                expected = RSP_SLVERR if code == AXI_SLVERR else RSP_DECERR
+            else:
+                code = AXI_SLVERR if choice == "slverr" else AXI_DECERR
+                memory.faults[local] = [code] * beats
+                expected = RSP_SLVERR if code == AXI_SLVERR else RSP_DECERR
+            codes[(request.src, request.tag)] = expected
+            requests.append(request)
+    for request in requests:
+        bench.send(request)
+    await bench.wait_idle()
+    table = index_responses(bench)
+    assert len(table) == len(requests)
+    seen = set()
+    for request in requests:
+        kind = MSG_RD_RSP if request.kind == MSG_RD_REQ else MSG_WR_RSP
+        status = codes[(request.src, request.tag)]
+        seen.add(status)
+        words = None
+        if request.kind == MSG_RD_REQ and status == RSP_OKAY:
+            words = [memory.word(LOCAL_BASE + request.addr + 64 * n)
+                     for n in range(request.len + 1)]
+        check_response(bench, request, table[(kind, request.src, request.tag)][1],
+                       status=status, read_words=words)
+        if request.kind == MSG_WR_REQ:
+            stored = [memory.written.get(LOCAL_BASE + request.addr + 64 * n)
+                      for n in range(request.len + 1)]
+            assert stored == request.data, "write data not in memory"
+    assert seen == {RSP_OKAY, RSP_SLVERR, RSP_DECERR}
+
+
+async def expect_quiet_in_reset(dut, cycles):
+    """Hold reset and check that no port takes or offers a transfer."""
+    dut.rst_n.value = 0
+    for n in range(cycles):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert dut.inb_ready.value == 0, "inbound request taken in reset"
+        assert dut.m_axi_rready.value == 0, "R taken in reset"
+        assert dut.m_axi_bready.value == 0, "B taken in reset"
+        if n > 0:
+            for name in ("m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid", "cpl_valid"):
+                assert getattr(dut, name).value == 0, f"{name} high in reset"
+    await RisingEdge(dut.clk)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """A reset with requests at every stage drops them all; traffic then resumes at once."""
+    bench = Bench(dut)
+    await bench.start()
+    fill_reads(bench)
+    bench.ready_rate = 0.6
+    bench.ram.read_if.r_channel.set_pause_generator(random_pause(0.4))
+    bench.ram.write_if.b_channel.set_pause_generator(random_pause(0.4))
+    before = []
+    for tag in range(60):
+        src = random.choice((3, 4, 500))
+        make = read_request if random.random() < 0.5 else write_request
+        before.append(make(bench, src, tag))
+    for request in before:
+        bench.send(request)
+    for _ in range(150):
+        await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert dut.completer_busy.value == 1, "nothing in flight at the reset"
+    await RisingEdge(dut.clk)
+    bench.queue.clear()
+    bench.hold = True
+    await expect_quiet_in_reset(dut, 4)
+    dut.rst_n.value = 1
+    cut = bench.cycle
+    old_tags = {(r.src, r.tag) for r in before}
+
+    # An inbound read in the first cycle after reset is taken in that cycle
+    bench.ram.read_if.r_channel.set_pause_generator(random_pause(0.2))
+    first = read_request(bench, 3, 200, length=0)
+    expected_first = expected_read_words(bench, first)
+    hdr, _, _ = first.beats()[0]
+    dut.inb_valid.value = 1
+    dut.inb_sop.value = 1
+    dut.inb_eop.value = 1
+    dut.inb_beats_m1.value = 0
+    dut.inb_hdr.value = hdr
+    await ReadOnly()
+    assert dut.inb_ready.value == 1, "request not taken in the first cycle after reset"
+    await RisingEdge(dut.clk)
+    dut.inb_valid.value = 0
+    bench.hold = False
+
+    after = [read_request(bench, random.choice((3, 4, 500)), 201 + n) for n in range(10)] + \
+        [write_request(bench, random.choice((3, 4, 500)), 211 + n) for n in range(10)]
+    expected = {id(r): expected_read_words(bench, r) for r in after if r.kind == MSG_RD_REQ}
+    expected[id(first)] = expected_first
+    for request in after:
+        bench.send(request)
+    await bench.wait_idle()
+    late = [beats for cycle, beats in bench.responses if cycle > cut and
+            (field(beats[0][0], "dst"), field(beats[0][0], "tag")) in old_tags]
+    assert not late, "a request from before the reset was answered after it"
+    table = {}
+    for cycle, beats in bench.responses:
+        if cycle > cut:
+            hdr = beats[0][0]
+            table[(field(hdr, "mtype"), field(hdr, "dst"), field(hdr, "tag"))] = beats
+    assert len(table) == len(after) + 1
+    for request in [first] + after:
+        kind = MSG_RD_RSP if request.kind == MSG_RD_REQ else MSG_WR_RSP
+        check_response(bench, request, table[(kind, request.src, request.tag)],
+                       read_words=expected.get(id(request)))
+
+
+@cocotb.test()
+async def test_random_start(dut):
+    """From any initial state, one reset cycle leaves every output known and idle."""
+    bench = Bench(dut)
+    await bench.start(reset_cycles=1)
+    await ReadOnly()
+    for name in ("inb_ready", "cpl_valid", "completer_busy", "cpl_local_timeout",
+                 "cpl_late_dropped", "m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid",
+                 "m_axi_rready", "m_axi_bready"):
+        value = str(getattr(dut, name).value)
+        assert all(bit in "01" for bit in value), f"{name} is {value} after reset"
+    for name in ("cpl_valid", "completer_busy", "cpl_local_timeout", "cpl_late_dropped",
+                 "m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid"):
+        assert getattr(dut, name).value == 0, f"{name} set after reset"
+    await RisingEdge(dut.clk)
+    fill_reads(bench)
+    requests = [read_request(bench, n, n) for n in range(24)] + \
+        [write_request(bench, n, 100 + n) for n in range(24)]
+    random.shuffle(requests)
+    expected = {id(r): expected_read_words(bench, r) for r in requests if r.kind == MSG_RD_REQ}
+    for request in requests:
+        bench.send(request)
+    await bench.wait_idle()
+    table = index_responses(bench)
+    assert len(table) == len(requests)
+    for request in requests:
+        kind = MSG_RD_RSP if request.kind == MSG_RD_REQ else MSG_WR_RSP
+        check_response(bench, request, table[(kind, request.src, request.tag)][1],
+                       read_words=expected.get(id(request)))

@@ -1,8 +1,5 @@
-# atl_completer unit tests
-UNIT_COMPLETER_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
-PYTHON ?= python3
-BUILD_DIR ?= build
+# Unit testbench of atl_completer
 
 .PHONY: test_unit_completer
 test_unit_completer:
-	$(PYTHON) $(UNIT_COMPLETER_DIR)run.py --build-dir $(BUILD_DIR)/unit_completer
+	$(call cocotb_run,unit_completer,tb_atl_completer,dv/unit/completer/files.f,test_atl_completer,dv/unit/completer,)
