@@ -12,7 +12,12 @@ module atl_rob_chk #(
     localparam int unsigned RSV_W = TAG_W + 1,
     localparam int unsigned SLOT_W = $clog2(NUM_SLOTS),
     localparam int unsigned FREE_CNT_W = $clog2(NUM_SLOTS + 3),
-    localparam int unsigned NUM_CPL = 5
+    localparam int unsigned NUM_CPL = 5,
+    localparam int unsigned NUM_IDS = 1 << ID_W,
+    localparam int unsigned CNT_W = $clog2(NUM_TOKENS + 1),
+    localparam int unsigned MEMBER_W = ID_W - ID_W / 2,
+    localparam int unsigned GROUP = 1 << MEMBER_W,
+    localparam int unsigned NUM_GROUPS = NUM_IDS / GROUP
 ) (
     input logic clk,
     input logic rst_n,
@@ -63,7 +68,15 @@ module atl_rob_chk #(
     input logic                  beat_valid,
     input logic                  slot_avail,
     input logic [FREE_CNT_W-1:0] slot_queued,
-    input logic [      SLOT_W:0] slot_init
+    input logic [      SLOT_W:0] slot_init,
+
+    // Ready sets and priority counts of the read and write lists
+    input logic [      1:0][   NUM_IDS-1:0] list_ready,
+    input logic [      1:0][   NUM_IDS-1:0] list_prio_nz,
+    input logic [      1:0][NUM_GROUPS-1:0] list_ready_any,
+    input logic [      1:0][NUM_GROUPS-1:0] list_prio_any,
+    input logic [CNT_W-1:0]                 rd_prio_cnt   [NUM_IDS],
+    input logic [CNT_W-1:0]                 wr_prio_cnt   [NUM_IDS]
 );
 
   logic [NUM_TOKENS-1:0] allocated_q;
@@ -78,6 +91,8 @@ module atl_rob_chk #(
   logic complete_unallocated;
   logic popped_unserved;
   logic ret_unowed;
+  logic group_flag_wrong;
+  logic prio_flag_wrong;
 
   // Shadow of each token's life
   always_comb begin
@@ -153,6 +168,29 @@ module atl_rob_chk #(
     end
   end
 
+  // Arbiter flags against the state they summarize
+  always_comb begin
+    group_flag_wrong = 1'b0;
+    prio_flag_wrong  = 1'b0;
+    for (int ch = 0; ch < 2; ch++) begin
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        if (list_ready_any[ch][g] != (|list_ready[ch][g*GROUP+:GROUP])) begin
+          group_flag_wrong = 1'b1;
+        end
+        if (list_prio_any[ch][g] !=
+            (|(list_ready[ch][g*GROUP+:GROUP] & list_prio_nz[ch][g*GROUP+:GROUP]))) begin
+          group_flag_wrong = 1'b1;
+        end
+      end
+    end
+    for (int i = 0; i < NUM_IDS; i++) begin
+      if (list_prio_nz[0][i] != (rd_prio_cnt[i] != '0) ||
+          list_prio_nz[1][i] != (wr_prio_cnt[i] != '0)) begin
+        prio_flag_wrong = 1'b1;
+      end
+    end
+  end
+
   // AXI handshakes
   a_r_stable :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid && !r_ready |=> r_valid && $stable(
@@ -217,6 +255,12 @@ module atl_rob_chk #(
   a_slot_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> slot_avail);
 
+  a_group_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) !group_flag_wrong);
+
+  a_prio_flags :
+  assert property (@(posedge clk) disable iff (!rst_n) !prio_flag_wrong);
+
   a_slot_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) 32'(slot_queued) <= 32'(slot_init));
 
@@ -228,44 +272,50 @@ bind atl_rob atl_rob_chk #(
     .DATA_W   (DATA_W),
     .NUM_SLOTS(NUM_SLOTS)
 ) u_atl_rob_chk (
-    .clk         (clk),
-    .rst_n       (rst_n),
-    .r_valid     (r_valid),
-    .r_ready     (r_ready),
-    .r_id        (r_id),
-    .r_data      (r_data),
-    .r_resp      (r_resp),
-    .r_user      (r_user),
-    .r_last      (r_last),
-    .b_valid     (b_valid),
-    .b_ready     (b_ready),
-    .b_id        (b_id),
-    .b_resp      (b_resp),
-    .b_user      (b_user),
-    .append_valid(alloc.append_valid),
-    .append_token(alloc.append_token),
-    .local_free  (local_free_q),
-    .app_valid_q (app_valid_q),
-    .app_token_q (app_token_q),
-    .cpl_valid_q (cpl_valid_q),
-    .cpl_token_q (cpl_token_q),
-    .cpl_head    (cpl_head),
-    .cand_valid  (cand_valid),
-    .cand_token  (cand_token),
-    .cand_popped (cand_popped),
-    .cand_done   (cand_done),
-    .stop_ready  (stop_ready),
-    .take        (take),
-    .r_done_valid(r_done_valid),
-    .r_done_token(r_done_token),
-    .b_done_valid(b_done_valid),
-    .b_done_token(b_done_token),
-    .ret_valid   (ret_valid_q),
-    .ret_tag     (ret_tag_q),
-    .rsv_q       (rsv_q),
-    .rsv_take    (rsv_take),
-    .beat_valid  (rdata.valid),
-    .slot_avail  (slot_avail),
-    .slot_queued (slot_queued),
-    .slot_init   (slot_init)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .r_valid       (r_valid),
+    .r_ready       (r_ready),
+    .r_id          (r_id),
+    .r_data        (r_data),
+    .r_resp        (r_resp),
+    .r_user        (r_user),
+    .r_last        (r_last),
+    .b_valid       (b_valid),
+    .b_ready       (b_ready),
+    .b_id          (b_id),
+    .b_resp        (b_resp),
+    .b_user        (b_user),
+    .append_valid  (alloc.append_valid),
+    .append_token  (alloc.append_token),
+    .local_free    (local_free_q),
+    .app_valid_q   (app_valid_q),
+    .app_token_q   (app_token_q),
+    .cpl_valid_q   (cpl_valid_q),
+    .cpl_token_q   (cpl_token_q),
+    .cpl_head      (cpl_head),
+    .cand_valid    (cand_valid),
+    .cand_token    (cand_token),
+    .cand_popped   (cand_popped),
+    .cand_done     (cand_done),
+    .stop_ready    (stop_ready),
+    .take          (take),
+    .r_done_valid  (r_done_valid),
+    .r_done_token  (r_done_token),
+    .b_done_valid  (b_done_valid),
+    .b_done_token  (b_done_token),
+    .ret_valid     (ret_valid_q),
+    .ret_tag       (ret_tag_q),
+    .rsv_q         (rsv_q),
+    .rsv_take      (rsv_take),
+    .beat_valid    (rdata.valid),
+    .slot_avail    (slot_avail),
+    .slot_queued   (slot_queued),
+    .slot_init     (slot_init),
+    .list_ready    ({g_list[1].u_list.ready_q, g_list[0].u_list.ready_q}),
+    .list_prio_nz  ({g_list[1].u_list.prio_nz_q, g_list[0].u_list.prio_nz_q}),
+    .list_ready_any({g_list[1].u_list.ready_any_q, g_list[0].u_list.ready_any_q}),
+    .list_prio_any ({g_list[1].u_list.prio_any_q, g_list[0].u_list.prio_any_q}),
+    .rd_prio_cnt   (g_list[0].u_list.prio_cnt_q),
+    .wr_prio_cnt   (g_list[1].u_list.prio_cnt_q)
 );

@@ -92,6 +92,7 @@ module atl_rob #(
   logic [1:0] append_head;
   logic [1:0][NUM_IDS-1:0] ready_set;
   logic [1:0][NUM_CPL-1:0] prio_valid;
+  logic [1:0] cand_valid;
   logic [1:0][TOKEN_W-1:0] cand_token;
   logic [1:0][ID_W-1:0] cand_id;
   logic [1:0] cand_done;
@@ -105,7 +106,6 @@ module atl_rob #(
 
   // Seen only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [1:0] cand_valid;
   logic [1:0] cand_popped;
   logic [1:0] ready_push;
   logic slot_avail;
@@ -296,23 +296,7 @@ module atl_rob #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      done_q <= '0;
-      at_head_q <= '0;
-    end else begin
-      for (int t = 0; t < NUM_TOKENS; t++) begin
-        if (done_set[t] || done_clr[t]) begin
-          done_q[t] <= done_set[t];
-        end
-        if (head_set[t] || head_clr[t]) begin
-          at_head_q[t] <= head_set[t];
-        end
-      end
-    end
-  end
-
-  // Token attributes in gated banks
+  // Token state and attributes in gated banks
   for (genvar bank = 0; bank < NUM_TOKEN_BANKS; bank++) begin : g_token_bank
     localparam int unsigned FIRST = bank * TOKEN_BANK;
     localparam int unsigned LAST = ((bank + 1) * TOKEN_BANK < NUM_TOKENS) ?
@@ -322,8 +306,16 @@ module atl_rob #(
     logic [LAST-FIRST-1:0] cpl_en;
     atl_pkg::err_code_e cpl_code[LAST-FIRST];
     logic [LAST-FIRST-1:0] cpl_prio;
+    logic app_bank_en;
+    logic cpl_bank_en;
+    logic state_en;
     logic app_clk;
     logic cpl_clk;
+    logic state_clk;
+
+    function automatic logic in_token_bank(input logic [TOKEN_W-1:0] token);
+      in_token_bank = ((32'(token) >> $clog2(TOKEN_BANK)) == bank);
+    endfunction
 
     always_comb begin
       for (int t = 0; t < LAST - FIRST; t++) begin
@@ -341,19 +333,64 @@ module atl_rob #(
       end
     end
 
+    // Gate enables compare the bank number only
+    always_comb begin
+      app_bank_en = app_valid_q && in_token_bank(app_token_q);
+      cpl_bank_en = 1'b0;
+      for (int i = 0; i < NUM_CPL; i++) begin
+        cpl_bank_en = cpl_bank_en | (cpl_valid_q[i] && in_token_bank(cpl_token_q[i]));
+      end
+    end
+
     atl_clock_gate u_app_cg (
         .clk      (clk),
-        .en       (|app_en),
+        .en       (app_bank_en),
         .test_en  (1'b0),
         .clk_gated(app_clk)
     );
 
     atl_clock_gate u_cpl_cg (
         .clk      (clk),
-        .en       (|cpl_en),
+        .en       (cpl_bank_en),
         .test_en  (1'b0),
         .clk_gated(cpl_clk)
     );
+
+    // Done and head flags change only on an append, a completion or a take or stop
+    // of a walk candidate. The gate opens for any of them on a token of the bank,
+    // which keeps its enable off the done lookup of the walk.
+    always_comb begin
+      state_en = app_bank_en | cpl_bank_en | !rst_n;
+      for (int ch = 0; ch < 2; ch++) begin
+        state_en = state_en | (cand_valid[ch] && in_token_bank(cand_token[ch]));
+      end
+    end
+
+    atl_clock_gate u_state_cg (
+        .clk      (clk),
+        .en       (state_en),
+        .test_en  (1'b0),
+        .clk_gated(state_clk)
+    );
+
+    logic [LAST-FIRST-1:0] done_bank;
+    logic [LAST-FIRST-1:0] at_head_bank;
+
+    always_ff @(posedge state_clk) begin
+      for (int t = 0; t < LAST - FIRST; t++) begin
+        if (!rst_n) begin
+          done_bank[t] <= 1'b0;
+          at_head_bank[t] <= 1'b0;
+        end else begin
+          if (done_set[FIRST+t] || done_clr[FIRST+t]) begin
+            done_bank[t] <= done_set[FIRST+t];
+          end
+          if (head_set[FIRST+t] || head_clr[FIRST+t]) begin
+            at_head_bank[t] <= head_set[FIRST+t];
+          end
+        end
+      end
+    end
 
     logic [ID_W-1:0] id_bank[LAST-FIRST];
     logic [LAST-FIRST-1:0] write_bank;
@@ -383,6 +420,8 @@ module atl_rob #(
     end
 
     for (genvar t = 0; t < LAST - FIRST; t++) begin : g_token
+      assign done_q[FIRST+t] = done_bank[t];
+      assign at_head_q[FIRST+t] = at_head_bank[t];
       assign id_q[FIRST+t] = id_bank[t];
       assign write_q[FIRST+t] = write_bank[t];
       assign reserve_q[FIRST+t] = reserve_bank[t];
@@ -393,7 +432,19 @@ module atl_rob #(
   end
 
   // Local read lengths reach past four beats for unsupported bursts
-  always_ff @(posedge clk) begin
+  logic local_len_en;
+  logic local_len_clk;
+
+  assign local_len_en = app_valid_q & (app_token_q >= TOKEN_W'(NUM_TAGS));
+
+  atl_clock_gate u_local_len_cg (
+      .clk      (clk),
+      .en       (local_len_en),
+      .test_en  (1'b0),
+      .clk_gated(local_len_clk)
+  );
+
+  always_ff @(posedge local_len_clk) begin
     for (int l = 0; l < NUM_LOCAL; l++) begin
       if (app_valid_q && app_token_q == TOKEN_W'(NUM_TAGS + l)) begin
         local_len_q[l] <= app_axi_len_q;

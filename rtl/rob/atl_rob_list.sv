@@ -1,8 +1,9 @@
 // Order lists of one channel (read or write) with their ready set and return walk.
 // Each AXI ID keeps a linked list of tokens in append order, with head and tail in
-// flops and next pointers in a RAM. A head that is done sets the ID's ready bit, an
-// arbiter moves ready heads (IDs with aborted tokens first) into a short queue, and
-// the walk takes a token from there and follows the next pointers while tokens are done.
+// flops and next pointers in a RAM. A head that is done sets the ID's ready bit, a
+// round-robin arbiter moves ready heads (IDs with aborted tokens first) into a short
+// queue, and the walk takes a token from there and follows the next pointers while
+// tokens are done.
 module atl_rob_list #(
     parameter int unsigned NUM_TOKENS = atl_pkg::NUM_TOKENS,
     parameter int unsigned TOKEN_W = atl_pkg::TOKEN_W,
@@ -13,7 +14,11 @@ module atl_rob_list #(
     localparam int unsigned NUM_IDS = 1 << ID_W,
     localparam int unsigned CNT_W = $clog2(NUM_TOKENS + 1),
     localparam int unsigned NUM_BANKS = (NUM_IDS + ID_BANK - 1) / ID_BANK,
-    localparam int unsigned QCNT_W = $clog2(READY_DEPTH + 1)
+    localparam int unsigned QCNT_W = $clog2(READY_DEPTH + 1),
+    localparam int unsigned GROUP_W = ID_W / 2,
+    localparam int unsigned MEMBER_W = ID_W - GROUP_W,
+    localparam int unsigned NUM_GROUPS = 1 << GROUP_W,
+    localparam int unsigned GROUP = 1 << MEMBER_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -48,7 +53,8 @@ module atl_rob_list #(
   logic [TOKEN_W-1:0] head_q[NUM_IDS];
   logic [TOKEN_W-1:0] tail_q[NUM_IDS];
   logic [CNT_W-1:0] prio_cnt_q[NUM_IDS];
-  logic [NUM_IDS-1:0] prio_nz;
+  logic [NUM_IDS-1:0] prio_nz_q;
+  logic [NUM_IDS-1:0] prio_nz_d;
 
   // Walk and next-pointer RAM
   logic cand_tail;
@@ -68,9 +74,29 @@ module atl_rob_list #(
   logic [TOKEN_W-1:0] walk_next;
 
   // Arbiter and ready queue
-  logic [NUM_IDS-1:0] prio_ready;
-  logic [NUM_IDS-1:0] pick_vec;
-  logic [NUM_IDS-1:0] pick_upper;
+  logic [NUM_IDS-1:0] ready_d;
+  logic [NUM_IDS-1:0] pick_clear;
+  logic [NUM_GROUPS-1:0] ready_any_q;
+  logic [NUM_GROUPS-1:0] prio_any_q;
+  logic [NUM_GROUPS-1:0] ready_any_d;
+  logic [NUM_GROUPS-1:0] prio_any_d;
+  logic [NUM_GROUPS-1:0][GROUP-1:0] ready_slice;
+  logic [NUM_GROUPS-1:0][GROUP-1:0] prio_slice;
+  logic [NUM_GROUPS-1:0][MEMBER_W-1:0] ready_first;
+  logic [NUM_GROUPS-1:0][MEMBER_W-1:0] prio_first;
+  logic [NUM_GROUPS-1:0] group_vec;
+  logic [NUM_GROUPS-1:0] group_upper;
+  logic [GROUP-1:0] member_upper;
+  logic [GROUP-1:0] rr_slice;
+  logic rr_hit;
+  logic [GROUP_W-1:0] rr_group;
+  logic [MEMBER_W-1:0] rr_member;
+  logic [GROUP_W-1:0] pick_group;
+  logic [MEMBER_W-1:0] pick_member;
+  logic prio_change;
+  logic ready_change;
+  logic ready_en;
+  logic ready_clk;
   logic any_prio;
   logic pick;
   logic [ID_W-1:0] pick_id;
@@ -88,26 +114,35 @@ module atl_rob_list #(
   // Append
   logic append_empty;
   logic empty_by_take;
+  logic live_en;
+  logic live_clk;
 
-  function automatic logic [ID_W-1:0] first_set(input logic [NUM_IDS-1:0] vec);
-    first_set = '0;
-    for (int i = NUM_IDS - 1; i >= 0; i--) begin
+  function automatic logic [MEMBER_W-1:0] first_member(input logic [GROUP-1:0] vec);
+    first_member = '0;
+    for (int i = GROUP - 1; i >= 0; i--) begin
       if (vec[i]) begin
-        first_set = ID_W'(i);
+        first_member = MEMBER_W'(i);
       end
     end
   endfunction
 
-  always_comb begin
-    for (int i = 0; i < NUM_IDS; i++) begin
-      prio_nz[i] = (prio_cnt_q[i] != '0);
+  function automatic logic [GROUP_W-1:0] first_group(input logic [NUM_GROUPS-1:0] vec);
+    first_group = '0;
+    for (int i = NUM_GROUPS - 1; i >= 0; i--) begin
+      if (vec[i]) begin
+        first_group = GROUP_W'(i);
+      end
     end
+  endfunction
+
+  if (ID_W < 2 || (1 << $clog2(ID_BANK)) != ID_BANK) begin : g_param_check
+    $error("atl_rob_list needs ID_W of 2 or more and ID_BANK a power of two");
   end
 
   // Walk decision
   assign cand_tail = (tail_q[cand_id] == cand_token);
   assign prio_wait = any_prio | (pick_valid_q & pick_prio_q) | (queue_prio_q != '0);
-  assign may_continue = cand_popped | prio_nz[cand_id] | !prio_wait;
+  assign may_continue = cand_popped | prio_nz_q[cand_id] | !prio_wait;
   assign take = cand_valid & cand_done & may_continue & engine_ready;
   assign stop = cand_valid & !cand_popped & !(cand_done & may_continue);
 
@@ -180,7 +215,16 @@ module atl_rob_list #(
   assign next_wr_en = append_valid & !append_empty;
   assign next_wr_addr = tail_q[append_id];
 
-  always_ff @(posedge clk) begin
+  assign live_en = append_valid | (take & cand_tail) | !rst_n;
+
+  atl_clock_gate u_live_cg (
+      .clk      (clk),
+      .en       (live_en),
+      .test_en  (1'b0),
+      .clk_gated(live_clk)
+  );
+
+  always_ff @(posedge live_clk) begin
     if (!rst_n) begin
       live_q <= '0;
     end else begin
@@ -194,24 +238,82 @@ module atl_rob_list #(
   end
 
   // Ready set, IDs with aborted tokens first
-  assign prio_ready = ready_q & prio_nz;
-  assign any_prio   = |prio_ready;
-  assign pick_vec   = any_prio ? prio_ready : ready_q;
+  //
+  // The round-robin pick works in two levels to fit one cycle. Every group of GROUP
+  // IDs keeps its any-ready and any-aborted flags in flops, written from the next
+  // ready set, and the first member of each group is found in parallel, so the pick
+  // searches only the group flags and then muxes a member.
+  assign rr_group  = rr_q[ID_W-1:MEMBER_W];
+  assign rr_member = rr_q[MEMBER_W-1:0];
+  assign any_prio  = |prio_any_q;
+  assign group_vec = any_prio ? prio_any_q : ready_any_q;
 
   always_comb begin
-    for (int i = 0; i < NUM_IDS; i++) begin
-      pick_upper[i] = pick_vec[i] & (ID_W'(i) >= rr_q);
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      ready_slice[g] = ready_q[g*GROUP+:GROUP];
+      prio_slice[g]  = ready_q[g*GROUP+:GROUP] & prio_nz_q[g*GROUP+:GROUP];
+      ready_first[g] = first_member(ready_slice[g]);
+      prio_first[g]  = first_member(prio_slice[g]);
+      group_upper[g] = group_vec[g] & (GROUP_W'(g) > rr_group);
+    end
+    for (int m = 0; m < GROUP; m++) begin
+      member_upper[m] = (MEMBER_W'(m) >= rr_member);
     end
   end
 
-  assign pick_id = (|pick_upper) ? first_set(pick_upper) : first_set(pick_vec);
-  assign pick = (|pick_vec) && (32'(queue_count) + 32'(pick_valid_q) < READY_DEPTH);
+  assign rr_slice = (any_prio ? prio_slice[rr_group] : ready_slice[rr_group]) & member_upper;
+  assign rr_hit   = |rr_slice;
 
-  always_ff @(posedge clk) begin
+  always_comb begin
+    if (rr_hit) begin
+      pick_group  = rr_group;
+      pick_member = first_member(rr_slice);
+    end else begin
+      pick_group  = (|group_upper) ? first_group(group_upper) : first_group(group_vec);
+      pick_member = any_prio ? prio_first[pick_group] : ready_first[pick_group];
+    end
+  end
+
+  assign pick_id = {pick_group, pick_member};
+  assign pick = (|group_vec) && (32'(queue_count) + 32'(pick_valid_q) < READY_DEPTH);
+
+  // Next ready set and group flags
+  assign pick_clear = NUM_IDS'(pick) << pick_id;
+  assign ready_d = (ready_q & ~pick_clear) | ready_set;
+  assign prio_change = (|prio_valid) | (take & cand_prio);
+
+  always_comb begin
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      ready_any_d[g] = |ready_d[g*GROUP+:GROUP];
+      prio_any_d[g]  = |(ready_d[g*GROUP+:GROUP] & prio_nz_d[g*GROUP+:GROUP]);
+    end
+  end
+
+  assign ready_change = pick | (|ready_set);
+  assign ready_en = ready_change | prio_change | !rst_n;
+
+  atl_clock_gate u_ready_cg (
+      .clk      (clk),
+      .en       (ready_en),
+      .test_en  (1'b0),
+      .clk_gated(ready_clk)
+  );
+
+  always_ff @(posedge ready_clk) begin
     if (!rst_n) begin
       ready_q <= '0;
-    end else if (pick || (|ready_set)) begin
-      ready_q <= (ready_q & ~(NUM_IDS'(pick) << pick_id)) | ready_set;
+      ready_any_q <= '0;
+    end else if (ready_change) begin
+      ready_q <= ready_d;
+      ready_any_q <= ready_any_d;
+    end
+  end
+
+  always_ff @(posedge ready_clk) begin
+    if (!rst_n) begin
+      prio_any_q <= '0;
+    end else if (ready_change || prio_change) begin
+      prio_any_q <= prio_any_d;
     end
   end
 
@@ -272,27 +374,47 @@ module atl_rob_list #(
     logic [LAST-FIRST-1:0] tail_en;
     logic [LAST-FIRST-1:0] cnt_en;
     logic [CNT_W-1:0] cnt_d[LAST-FIRST];
+    logic [LAST-FIRST-1:0] nz_d;
     logic bank_en;
     logic bank_clk;
+
+    function automatic logic in_bank(input logic [ID_W-1:0] id);
+      in_bank = ((32'(id) >> $clog2(ID_BANK)) == bank);
+    endfunction
 
     always_comb begin
       for (int i = 0; i < LAST - FIRST; i++) begin
         logic [CNT_W-1:0] inc;
+        logic inc_any;
         logic dec;
         inc = '0;
+        inc_any = 1'b0;
         for (int s = 0; s < NUM_SRC; s++) begin
           inc = inc + CNT_W'(prio_valid[s] && prio_id[s] == ID_W'(FIRST + i));
+          inc_any = inc_any | (prio_valid[s] && prio_id[s] == ID_W'(FIRST + i));
         end
         dec = take && cand_prio && cand_id == ID_W'(FIRST + i);
-        cnt_en[i] = (inc != '0) || dec;
+        cnt_en[i] = inc_any || dec;
         cnt_d[i] = prio_cnt_q[FIRST+i] + inc - CNT_W'(dec);
+        nz_d[i] = inc_any || (prio_nz_q[FIRST+i] && !(dec && prio_cnt_q[FIRST+i] == CNT_W'(1)));
         tail_en[i] = append_valid && append_id == ID_W'(FIRST + i);
         head_from_append[i] = append_head && append_id == ID_W'(FIRST + i);
         head_en[i] = head_from_append[i] || (stop && cand_id == ID_W'(FIRST + i));
       end
     end
 
-    assign bank_en = (|head_en) | (|tail_en) | (|cnt_en) | !rst_n;
+    // The gate opens for any event on an ID of the bank, which is a superset of
+    // the flop enables and compares only the bank number, to keep the gate's
+    // enable off the per-ID decode.
+    always_comb begin
+      bank_en = !rst_n;
+      bank_en = bank_en | (append_valid && in_bank(append_id));
+      bank_en = bank_en | (stop && in_bank(cand_id));
+      bank_en = bank_en | (take && cand_prio && in_bank(cand_id));
+      for (int s = 0; s < NUM_SRC; s++) begin
+        bank_en = bank_en | (prio_valid[s] && in_bank(prio_id[s]));
+      end
+    end
 
     atl_clock_gate u_cg (
         .clk      (clk),
@@ -303,14 +425,17 @@ module atl_rob_list #(
 
     logic [TOKEN_W-1:0] head_bank[LAST-FIRST];
     logic [TOKEN_W-1:0] tail_bank[LAST-FIRST];
-    logic [  CNT_W-1:0] cnt_bank [LAST-FIRST];
+    logic [CNT_W-1:0] cnt_bank[LAST-FIRST];
+    logic [LAST-FIRST-1:0] nz_bank;
 
     always_ff @(posedge bank_clk) begin
       for (int i = 0; i < LAST - FIRST; i++) begin
         if (!rst_n) begin
           cnt_bank[i] <= '0;
+          nz_bank[i]  <= 1'b0;
         end else if (cnt_en[i]) begin
           cnt_bank[i] <= cnt_d[i];
+          nz_bank[i]  <= nz_d[i];
         end
         if (tail_en[i]) begin
           tail_bank[i] <= append_token;
@@ -325,6 +450,8 @@ module atl_rob_list #(
       assign head_q[FIRST+i] = head_bank[i];
       assign tail_q[FIRST+i] = tail_bank[i];
       assign prio_cnt_q[FIRST+i] = cnt_bank[i];
+      assign prio_nz_q[FIRST+i] = nz_bank[i];
+      assign prio_nz_d[FIRST+i] = nz_d[i];
     end
   end
 

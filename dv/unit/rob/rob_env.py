@@ -78,6 +78,7 @@ class RobEnv:
         self.errors = []
         self.r_accept_cycles = []
         self.b_accept_cycles = []
+        self.monitors = []
         self.clear()
 
     def clear(self):
@@ -166,6 +167,8 @@ class RobEnv:
     async def step(self):
         await FallingEdge(self.dut.clk)
         self.cycle += 1
+        for monitor in self.monitors:
+            monitor()
         try:
             self._cycle()
         except ModelError as err:

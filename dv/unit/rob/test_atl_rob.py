@@ -253,3 +253,152 @@ async def test_reset_mid_traffic(dut):
     check(local.token == NUM_TAGS, f"first local token after reset {local.token}")
     await random_traffic(env, 800, list(range(8)))
     await env.check_local_pool()
+
+
+# Pipeline cases from the protocol models (P3, P4, P5), on both channels. Each
+# sweeps the gap between two requests on one ID so that one gap lines up the
+# coincidence inside the list, and a probe on the list counts that it happened.
+def value_of(signal):
+    try:
+        return int(signal.value)
+    except ValueError:
+        return 0
+
+
+class ListProbe:
+    def __init__(self, dut, channel):
+        self.list = dut.u_dut.g_list[channel].u_list
+        self.stop_ready = dut.u_dut.stop_ready
+        self.channel = channel
+        self.hits = {"start_append": 0, "take_after_start": 0, "pop_append": 0,
+                     "walk_take": 0, "stop_ready": 0}
+        self.started = None
+
+    def sample(self):
+        lst = self.list
+        take = value_of(lst.take)
+        load_pop = value_of(lst.load_pop)
+        write_next = value_of(lst.next_wr_en)
+        cand_token = value_of(lst.cand_token)
+        if self.started is not None and take and cand_token == self.started:
+            self.hits["take_after_start"] += 1
+        self.started = None
+        if load_pop and write_next and value_of(lst.next_wr_addr) == value_of(lst.queue_token):
+            self.hits["start_append"] += 1
+            self.started = value_of(lst.queue_token)
+        if (take and value_of(lst.cand_tail) and value_of(lst.append_valid)
+                and value_of(lst.cand_id) == value_of(lst.append_id)):
+            self.hits["pop_append"] += 1
+        if take and not value_of(lst.cand_popped):
+            self.hits["walk_take"] += 1
+        if (value_of(self.stop_ready) >> self.channel) & 1:
+            self.hits["stop_ready"] += 1
+
+
+async def start_with_probe(dut, seed, write):
+    env = RobEnv(dut, seed=seed)
+    await env.start()
+    env.match_in_order = True
+    env.match_with_last = True
+    probe = ListProbe(dut, int(write))
+    env.monitors.append(probe.sample)
+    return env, probe
+
+
+def beats_of(write, beats):
+    return 1 if write else beats
+
+
+async def case_p3(dut, write):
+    env, probe = await start_with_probe(dut, 51 + int(write), write)
+    for gap in range(12):
+        for late in (False, True):
+            first = env.submit(Request(0, write, 1, True, SRC_LOCAL, ERR_UNSUPPORTED, 0))
+            await env.run(gap)
+            if late:
+                second = env.submit(Request(0, write, beats_of(write, 3), False, SRC_MATCH,
+                                            ERR_NONE, 6))
+            else:
+                second = env.submit(Request(0, write, 1, True, SRC_LOCAL, ERR_DECODE, 0))
+            third = env.submit(Request(0, write, beats_of(write, 2), False, SRC_MATCH,
+                                       ERR_NONE, 4))
+            await env.drain()
+            check(first.finish_cycle < second.finish_cycle < third.finish_cycle,
+                  f"gap {gap}: order on ID 0 broken")
+    dut._log.info("P3 probe: %s", probe.hits)
+    check(probe.hits["start_append"] > 0, "no append behind a token as the engine started it")
+    check(probe.hits["take_after_start"] > 0, "no take right after such a start")
+
+
+async def case_p4(dut, write):
+    env, probe = await start_with_probe(dut, 53 + int(write), write)
+    for gap in range(12):
+        for local in (False, True):
+            first = env.submit(Request(0, write, 1, True, SRC_LOCAL, ERR_DECODE, 0))
+            await env.run(gap)
+            if local:
+                second = env.submit(Request(0, write, 1, True, SRC_LOCAL, ERR_UNSUPPORTED, 0))
+            else:
+                second = env.submit(Request(0, write, beats_of(write, 2), False, SRC_MATCH,
+                                            ERR_NONE, 5))
+            await env.drain()
+            check(first.finish_cycle < second.finish_cycle, f"gap {gap}: order on ID 0 broken")
+    dut._log.info("P4 probe: %s", probe.hits)
+    check(probe.hits["pop_append"] > 0, "no append in the cycle the last token was taken")
+
+
+async def case_p5(dut, write):
+    env, probe = await start_with_probe(dut, 55 + int(write), write)
+    abort_src = SRC_LANE1 if write else SRC_LANE0
+    abort_code = ERR_WRITE_UNKNOWN if write else ERR_READ_TIMEOUT
+    for delay in range(14):
+        for abort_gap in (None, 6, 8, 10, 12):
+            first = env.submit(Request(0, write, beats_of(write, 2), False, SRC_MATCH,
+                                       ERR_NONE, 8))
+            second = env.submit(Request(0, write, 1, True, SRC_LOCAL, ERR_DECODE, delay))
+            if abort_gap is not None:
+                env.submit(Request(1, write, beats_of(write, 1), False, abort_src, abort_code,
+                                   abort_gap))
+            third = env.submit(Request(0, write, 1, False, SRC_MATCH, ERR_NONE, 20))
+            await env.drain()
+            check(first.finish_cycle < second.finish_cycle < third.finish_cycle,
+                  f"delay {delay}: order on ID 0 broken")
+    dut._log.info("P5 probe: %s", probe.hits)
+    check(probe.hits["walk_take"] > 0, "the walk never took a done token")
+    check(probe.hits["stop_ready"] > 0, "no done token was pushed by the stop")
+
+
+@cocotb.test()
+async def test_p3_append_at_start_read(dut):
+    """A read is appended behind the token that the R walk starts in the same cycle."""
+    await case_p3(dut, False)
+
+
+@cocotb.test()
+async def test_p3_append_at_start_write(dut):
+    """A write is appended behind the token that the B walk starts in the same cycle."""
+    await case_p3(dut, True)
+
+
+@cocotb.test()
+async def test_p4_append_at_last_take_read(dut):
+    """A read is appended in the cycle that the last read of its ID is taken."""
+    await case_p4(dut, False)
+
+
+@cocotb.test()
+async def test_p4_append_at_last_take_write(dut):
+    """A write is appended in the cycle that the last write of its ID is taken."""
+    await case_p4(dut, True)
+
+
+@cocotb.test()
+async def test_p5_done_behind_head_read(dut):
+    """A read already done behind the head is returned once, with and without aborts."""
+    await case_p5(dut, False)
+
+
+@cocotb.test()
+async def test_p5_done_behind_head_write(dut):
+    """A write already done behind the head is returned once, with and without aborts."""
+    await case_p5(dut, True)
