@@ -62,6 +62,8 @@ module atl_link #(
   logic rx_beat;
   logic quiet;
   logic ready_q;
+  logic tx_d_valid_q;
+  logic tx_h_valid_q;
   logic wake;
   logic lp_block;
 
@@ -77,6 +79,10 @@ module atl_link #(
 
   assign tl_ready = ready_q & rst_n;
 
+  // A message cut by a reset is not shown to the link layer in the reset's first cycle
+  assign tl_tx_d_valid = tx_d_valid_q & rst_n;
+  assign tl_tx_h_valid = tx_h_valid_q & rst_n;
+
   atl_link_tx #(
       .HAS_COMPLETER(HAS_COMPLETER),
       .CREDIT_W     (TX_CREDIT_W),
@@ -91,14 +97,14 @@ module atl_link #(
       .cpl_data        (cpl_data),
       .lk_tx_credit_vc0(lk_tx_credit_vc0),
       .lk_tx_credit_vc1(lk_tx_credit_vc1),
-      .tl_tx_d_valid   (tl_tx_d_valid),
+      .tl_tx_d_valid   (tx_d_valid_q),
       .tl_tx_d_sop     (tl_tx_d_sop),
       .tl_tx_d_eop     (tl_tx_d_eop),
       .tl_tx_d_vc      (tl_tx_d_vc),
       .tl_tx_d_hdr     (tl_tx_d_hdr),
       .tl_tx_d_data    (tl_tx_d_data),
       .tl_tx_d_be      (tl_tx_d_be),
-      .tl_tx_h_valid   (tl_tx_h_valid),
+      .tl_tx_h_valid   (tx_h_valid_q),
       .tl_tx_h_hdr     (tl_tx_h_hdr),
       .busy            (tx_busy)
   );

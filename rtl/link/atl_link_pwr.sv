@@ -1,6 +1,6 @@
 // Idle detection and the four-phase low-power handshake with the link layer.
-// After cfg.idle_cycles quiet cycles lp_req rises, and any activity or the
-// link layer leaving on its own brings it down again. lp_block covers the
+// After cfg.idle_cycles quiet cycles lp_req rises, and any activity (once
+// lp_ack has risen) or the link layer leaving on its own brings it down again. lp_block covers the
 // whole episode, from lp_req rising until lp_ack is low after lp_req fell.
 module atl_link_pwr (
     input  logic        clk,
@@ -22,19 +22,24 @@ module atl_link_pwr (
   pwr_state_e        state;
   logic       [15:0] quiet_count;
   logic              acked;
+  logic              woken;
   logic              enter;
   logic              leave;
 
   // An idle_cycles of zero keeps the port out of low power
   assign enter = (state == PWR_RUN) && quiet && (idle_cycles != '0) &&
       (quiet_count >= idle_cycles - 16'd1);
-  assign leave = (state == PWR_REQ) && (wake || (acked && !lp_ack));
+  // lp_req may fall only once lp_ack has risen, so a wake that comes before
+  // the acknowledge is remembered and acted on when it arrives
+  assign leave = (state == PWR_REQ) &&
+      (((wake || woken) && (acked || lp_ack)) || (acked && !lp_ack));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state       <= PWR_RUN;
       quiet_count <= '0;
       acked       <= 1'b0;
+      woken       <= 1'b0;
     end else begin
       unique case (state)
         PWR_RUN: begin
@@ -68,6 +73,14 @@ module atl_link_pwr (
         end
       end else if (acked) begin
         acked <= 1'b0;
+      end
+
+      if ((state == PWR_REQ) && !leave) begin
+        if (wake && !woken) begin
+          woken <= 1'b1;
+        end
+      end else if (woken) begin
+        woken <= 1'b0;
       end
     end
   end

@@ -517,8 +517,8 @@ async def test_low_power_link_leaves(dut):
 
 
 @cocotb.test()
-async def test_low_power_cancel(dut):
-    """Activity before lp_ack withdraws lp_req with lp_ack still low."""
+async def test_low_power_wake_before_ack(dut):
+    """Activity before lp_ack holds lp_req until lp_ack has risen, then drops it."""
     await start(dut, idle_cycles=5)
     LinkLayer(dut)
     AckModel(dut, enter_delay=8)
@@ -528,12 +528,27 @@ async def test_low_power_cancel(dut):
         await RisingEdge(dut.clk)
     await wait_cycles(dut, 2)
     dut.completer_busy.value = 1
-    await wait_cycles(dut, 4)
+
+    # Four phases: lp_req stays up until the link layer has acknowledged
+    while dut.lp_ack.value != 1:
+        await ReadOnly()
+        assert dut.lp_req.value == 1, "lp_req fell before lp_ack rose"
+        assert dut.lp_block.value == 1
+        await RisingEdge(dut.clk)
+    for _ in range(4):
+        await RisingEdge(dut.clk)
     await ReadOnly()
-    assert dut.lp_req.value == 0 and dut.lp_ack.value == 0
-    await RisingEdge(dut.clk)
+    assert dut.lp_req.value == 0, "lp_req still high after lp_ack and a wake"
+
+    # Nothing goes out until lp_ack has fallen again
+    while dut.lp_ack.value == 1:
+        await ReadOnly()
+        assert dut.lp_block.value == 1
+        await RisingEdge(dut.clk)
+    for _ in range(2):
+        await RisingEdge(dut.clk)
     await ReadOnly()
     assert dut.lp_block.value == 0
     await RisingEdge(dut.clk)
     dut.completer_busy.value = 0
-    assert "cancel" in log
+    assert "cancel" not in log
