@@ -425,8 +425,9 @@ module atl_ort #(
     for (int lane = 0; lane < 2; lane++) begin
       evt.timeout_abort[lane] = lane_timeout[lane];
       evt.dest_abort[lane]    = lane_abort[lane] && (lane_kind[lane] == atl_pkg::ABORT_DEST);
+      evt.not_sent[lane]      = lane_abort[lane] && (lane_state[lane] == atl_pkg::LINK_PENDING);
     end
-    evt.not_sent = tx_head_abort;
+    evt.not_sent[2] = tx_head_abort;
   end
 
 endmodule

@@ -183,7 +183,8 @@ package atl_pkg;
     logic [15:0]                local_epoch_ticks;
   } atl_cfg_t;
 
-  // Event pulses counted by the register block
+  // Event pulses counted by the register block; a multi-bit field holds one
+  // pulse per source (abort lane 0, lane 1, then the TX head abort)
   typedef struct packed {
     logic rsp_claimed;
     logic rsp_late;
@@ -192,7 +193,7 @@ package atl_pkg;
     logic rsp_malformed;
     logic [1:0] timeout_abort;
     logic [1:0] dest_abort;
-    logic not_sent;
+    logic [2:0] not_sent;
     logic local_unsupported;
     logic local_decode;
     logic local_dest_failed;

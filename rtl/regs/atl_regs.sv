@@ -145,9 +145,9 @@ module atl_regs #(
     fields[CNT_RSP_STALE] = {1'b0, evt.rsp_stale};
     fields[CNT_RSP_DUPLICATE] = {1'b0, evt.rsp_duplicate};
     fields[CNT_RSP_MALFORMED] = {1'b0, evt.rsp_malformed};
-    fields[CNT_TIMEOUT_ABORT] = evt.timeout_abort;
-    fields[CNT_DEST_ABORT] = evt.dest_abort;
-    fields[CNT_NOT_SENT] = {1'b0, evt.not_sent};
+    fields[CNT_TIMEOUT_ABORT] = {1'b0, evt.timeout_abort[0]} + {1'b0, evt.timeout_abort[1]};
+    fields[CNT_DEST_ABORT] = {1'b0, evt.dest_abort[0]} + {1'b0, evt.dest_abort[1]};
+    fields[CNT_NOT_SENT] = {1'b0, evt.not_sent[0]} + {1'b0, evt.not_sent[1]} + {1'b0, evt.not_sent[2]};
     fields[CNT_LOCAL_UNSUPPORTED] = {1'b0, evt.local_unsupported};
     fields[CNT_LOCAL_DECODE] = {1'b0, evt.local_decode};
     fields[CNT_LOCAL_DEST_FAILED] = {1'b0, evt.local_dest_failed};

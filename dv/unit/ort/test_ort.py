@@ -18,7 +18,7 @@ SESSION = 5
 
 # Event struct, most significant field first
 EVT_FIELDS = [("rsp_claimed", 1), ("rsp_late", 1), ("rsp_stale", 1), ("rsp_duplicate", 1),
-              ("rsp_malformed", 1), ("timeout_abort", 2), ("dest_abort", 2), ("not_sent", 1),
+              ("rsp_malformed", 1), ("timeout_abort", 2), ("dest_abort", 2), ("not_sent", 3),
               ("local_unsupported", 1), ("local_decode", 1), ("local_dest_failed", 1),
               ("local_tags_quarantined", 1), ("inbound_dropped", 1), ("cpl_local_timeout", 1),
               ("cpl_late_dropped", 1), ("drain_timeout", 1), ("dest_suspect", 1),
@@ -116,7 +116,7 @@ class Table:
             elif start[tag] == PENDING:
                 out["discard"] = 1
                 out["cpl"][2] = (tag, ERR_NOT_SENT)
-                out["not_sent"] = 1
+                out["not_sent"] |= 4
                 new[tag] = FREE
             elif start[tag] == ABORTED_UNSENT:
                 out["discard"] = 1
@@ -147,6 +147,8 @@ class Table:
             out["accepted"][lane] = 1
             code = abort_code(state, kind, write)
             out["cpl"][lane] = (tag, code)
+            if state == PENDING:
+                out["not_sent"] |= 1 << lane
             new[tag] = ABORTED_UNSENT if state == PENDING else QUARANTINED
             if kind == ABORT_TIMEOUT:
                 out["timeout"][lane] = 1
@@ -718,3 +720,13 @@ async def test_session_invalid(dut):
         await bench.cycle_step()
     assert bench.hits.get("claim", 0) == 0 and bench.hits.get("late", 0) == 0
     assert bench.hits.get("stale", 0) > 0
+
+
+@cocotb.test()
+async def test_short_random_events(dut):
+    """A short random run, kept for the full-size table, where the header tag has no spare bits."""
+    bench = await start(dut, 23)
+    for _ in range(1500):
+        await bench.cycle_step()
+    for name in ("claim", "stale"):
+        assert bench.hits.get(name, 0) > 0, f"no {name} verdict in the run"
