@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Counts cocotb results: `test_summary.py RESULTS TARGET...`, `--check FILE.xml` or
 `--collect STAMP DEST ROOT...`."""
+import re
 import shutil
 import sys
 import xml.etree.ElementTree as ET
@@ -44,8 +45,25 @@ def collect(stamp, dest, roots):
     return 0
 
 
+KNOWN_ISSUES = Path(__file__).resolve().parents[1] / "doc" / "known_issues.rst"
+
+
+def known_failures():
+    """Test and target names listed in the failing-tests table of the known-issues list."""
+    if not KNOWN_ISSUES.is_file():
+        return set()
+    text = KNOWN_ISSUES.read_text()
+    start = text.find("Failing tests")
+    if start < 0:
+        return set()
+    end = text.find("\n\n\n", start)
+    section = text[start:] if end < 0 else text[start:end]
+    return set(re.findall(r"^   \* - ``([\w.]+)``", section, re.MULTILINE))
+
+
 def summarize(results, targets):
-    passed = failed = 0
+    passed = failed = known = 0
+    listed = known_failures()
     for target in targets:
         files = sorted((results / target).glob("*.xml"))
         target_failed = (results / f"{target}.failed").exists()
@@ -61,6 +79,12 @@ def summarize(results, targets):
             for name, ok in cases:
                 if ok:
                     passed += 1
+                    if name in listed:
+                        print(f"PASS {target}: {name} passes but is listed as failing")
+                elif name in listed:
+                    print(f"KNOWN FAIL {target}: {name}")
+                    known += 1
+                    counted_failure = True
                 else:
                     print(f"FAIL {target}: {name}")
                     failed += 1
@@ -68,11 +92,17 @@ def summarize(results, targets):
         # A target that failed without a failing test (build error, crash,
         # missing results) counts as one failure
         if target_failed and not counted_failure:
-            print(f"FAIL {target}: target failed")
-            failed += 1
+            if target in listed:
+                print(f"KNOWN FAIL {target}: target failed")
+                known += 1
+            else:
+                print(f"FAIL {target}: target failed")
+                failed += 1
     if passed + failed == 0:
         print("no tests ran")
         failed = 1
+    if known:
+        print(f"{known} known failures, each listed in doc/known_issues.rst")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 

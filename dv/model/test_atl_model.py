@@ -1,0 +1,202 @@
+import re
+from pathlib import Path
+
+import pytest
+
+from atl_defs import BURST_FIXED, BURST_WRAP, ErrCode, Header, MsgType, RspStatus, Verdict, message_beats
+from atl_model import Config, ModelError, RequesterModel, timeout_window
+
+PACKAGE = Path(__file__).resolve().parents[2] / "rtl" / "pkg" / "atl_pkg.sv"
+
+
+def make_model(**config):
+    model = RequesterModel(Config(aperture_base=0x40_0000_0000, window_shift=30, src_node=7, **config))
+    for window in range(4):
+        model.write_map(window, True, 100 + window)
+    model.write_session(3)
+    return model
+
+
+def request_header(model, request, tag, gen):
+    mtype = MsgType.WR_REQ if request.write else MsgType.RD_REQ
+    return Header(mtype=mtype, tag=tag, gen=gen, session=model.cfg.session, src=model.cfg.src_node,
+                  dst=request.dest, tclass=request.tclass, len=request.axlen, addr=request.offset)
+
+
+def response_header(model, request, status=RspStatus.OKAY, **changes):
+    mtype = MsgType.WR_RSP if request.write else MsgType.RD_RSP
+    header = Header(mtype=mtype, tag=request.tag, gen=request.gen, session=model.cfg.session,
+                    src=request.dest, dst=model.cfg.src_node, len=request.axlen, status=status)
+    return header.with_fields(**changes)
+
+
+def test_header_bit_positions():
+    header = Header(mtype=MsgType.RD_RSP, tag=0x1AB, gen=0xC, session=0x5, src=0x2F1, dst=0x13,
+                    tclass=2, len=3, status=1, marker=2, prot=5, addr=0xDEAD_BEEF_0000_0040)
+    word = header.pack()
+    assert word & 0x7 == 4
+    assert (word >> 3) & 0x1FF == 0x1AB
+    assert (word >> 12) & 0xF == 0xC
+    assert (word >> 20) & 0x3FF == 0x2F1
+    assert (word >> 64) == 0xDEAD_BEEF_0000_0040
+    assert Header.unpack(word) == header
+
+
+def test_message_beats():
+    assert message_beats(Header(mtype=MsgType.RD_REQ, len=3)) == 0
+    assert message_beats(Header(mtype=MsgType.WR_REQ, len=2)) == 3
+    assert message_beats(Header(mtype=MsgType.RD_RSP, len=3)) == 4
+    assert message_beats(Header(mtype=MsgType.RD_RSP, len=3, status=RspStatus.SLVERR)) == 1
+
+
+def test_codes_match_package():
+    text = PACKAGE.read_text()
+    for code in ErrCode:
+        found = re.search(rf"ERR_{code.name}\s*=\s*4'd(\d+)", text)
+        assert found and int(found.group(1)) == code.value, code.name
+    for mtype in MsgType:
+        name = {"DRAIN_MARKER": "DRAIN_MARKER", "DRAIN_ANSWER": "DRAIN_ANSWER"}.get(mtype.name, mtype.name)
+        found = re.search(rf"MSG_{name}\s*=\s*3'd(\d+)", text)
+        assert found and int(found.group(1)) == mtype.value, mtype.name
+
+
+@pytest.mark.parametrize("axlen,size,burst,addr,ok", [
+    (0, 6, 1, 0x0, True),
+    (3, 6, 1, 0xF00, True),
+    (3, 6, 1, 0xF40, False),
+    (4, 6, 1, 0x0, False),
+    (63, 6, 1, 0x0, False),
+    (0, 5, 1, 0x0, False),
+    (1, 6, BURST_WRAP, 0x0, False),
+    (0, 6, BURST_FIXED, 0x0, False),
+    (0, 6, 1, 0x20, False),
+])
+def test_supported(axlen, size, burst, addr, ok):
+    assert RequesterModel.supported(axlen, size, burst, addr) == ok
+
+
+def test_decode_example():
+    model = make_model()
+    assert model.decode(0x40_8000_0040) == (102, 0x40)
+    assert model.decode(0x3F_FFFF_FFC0) is None
+    assert model.decode(0x40_0000_0000 + (1024 << 30)) is None
+    model.write_map(2, False, 0)
+    assert model.decode(0x40_8000_0040) is None
+
+
+def test_read_lifecycle_and_generation():
+    model = make_model()
+    request = model.accept(False, 5, 0x40_0000_1000, 1, cycle=10)
+    assert request.link
+    model.on_transmit(request_header(model, request, 9, 1), [], 20)
+    data = [0x11, 0x22]
+    assert model.on_response(response_header(model, request), data, 100) == {Verdict.CLAIM}
+    done = model.on_completion(False, 5, ErrCode.NONE, 0, data, 110)
+    assert done is request
+
+    again = model.accept(False, 5, 0x40_0000_2000, 0, cycle=120)
+    with pytest.raises(ModelError, match="generation"):
+        model.on_transmit(request_header(model, again, 9, 1), [], 130)
+
+
+def test_tag_reuse_while_busy_is_caught():
+    model = make_model()
+    first = model.accept(False, 1, 0x40_0000_0000, 0, cycle=0)
+    second = model.accept(False, 2, 0x40_0000_0040, 0, cycle=0)
+    model.on_transmit(request_header(model, first, 4, 1), [], 5)
+    with pytest.raises(ModelError, match="reused"):
+        model.on_transmit(request_header(model, second, 4, 2), [], 6)
+
+
+def test_wrong_data_is_caught():
+    model = make_model()
+    request = model.accept(False, 1, 0x40_0000_0000, 0, cycle=0)
+    model.on_transmit(request_header(model, request, 0, 1), [], 5)
+    model.on_response(response_header(model, request), [0xAA], 50)
+    with pytest.raises(ModelError, match="data"):
+        model.on_completion(False, 1, ErrCode.NONE, 0, [0xBB], 60)
+
+
+def test_per_id_order():
+    model = make_model()
+    first = model.accept(True, 3, 0x40_0000_0000, 0, cycle=0, wdata=[1], wstrb=[(1 << 64) - 1])
+    second = model.accept(True, 3, 0x40_0000_0040, 0, cycle=1, wdata=[2], wstrb=[(1 << 64) - 1])
+    model.on_transmit(request_header(model, first, 0, 1), [(1, (1 << 64) - 1)], 5)
+    model.on_transmit(request_header(model, second, 1, 1), [(2, (1 << 64) - 1)], 6)
+    model.on_response(response_header(model, second), [0], 40)
+    model.on_response(response_header(model, first, status=RspStatus.SLVERR), [0], 41)
+    with pytest.raises(ModelError, match="expected REMOTE_SLVERR"):
+        model.on_completion(True, 3, ErrCode.NONE, 0, [], 50)
+
+
+def test_stale_duplicate_and_session():
+    model = make_model()
+    request = model.accept(False, 1, 0x40_0000_0000, 0, cycle=0)
+    model.on_transmit(request_header(model, request, 0, 1), [], 5)
+    assert model.on_response(response_header(model, request, gen=0), [0], 20) == {Verdict.STALE}
+    assert model.on_response(response_header(model, request, session=4), [0], 21) == {Verdict.STALE}
+    assert model.on_response(response_header(model, request, src=5), [0], 22) == {Verdict.MALFORMED}
+    assert model.on_response(response_header(model, request), [0], 23) == {Verdict.CLAIM}
+    assert model.on_response(response_header(model, request), [0], 24) == {Verdict.DUPLICATE}
+    model.on_completion(False, 1, ErrCode.NONE, 0, [0], 30)
+    assert model.on_response(response_header(model, request), [0], 35) == {Verdict.DUPLICATE, Verdict.STALE}
+    assert model.counters["rsp_stale"].low == 2 and model.counters["rsp_stale"].high == 3
+
+
+def test_timeout_quarantine_and_late_release():
+    model = make_model(timebase_div=1, epoch_ticks=[105] * 4)
+    request = model.accept(True, 1, 0x40_0000_0000, 0, cycle=0, wdata=[5], wstrb=[1])
+    model.on_transmit(request_header(model, request, 0, 1), [(5, 1)], 3)
+    with pytest.raises(ModelError, match="WRITE_UNKNOWN|expected"):
+        model.on_completion(True, 1, ErrCode.WRITE_UNKNOWN, 2, [], 1000)
+
+    model = make_model(timebase_div=1, epoch_ticks=[105] * 4)
+    request = model.accept(True, 1, 0x40_0000_0000, 0, cycle=0, wdata=[5], wstrb=[1])
+    model.on_transmit(request_header(model, request, 0, 1), [(5, 1)], 3)
+    model.on_completion(True, 1, ErrCode.WRITE_UNKNOWN, 2, [], 3600)
+    assert model.tags_in_use() == [0]
+    late = response_header(model, request)
+    assert model.on_response(late, [0], 5000) == {Verdict.LATE}
+    assert model.tags_in_use() == []
+
+
+def test_racing_response_allows_either_outcome():
+    model = make_model(timebase_div=1, epoch_ticks=[105] * 4)
+    request = model.accept(False, 1, 0x40_0000_0000, 0, cycle=0)
+    model.on_transmit(request_header(model, request, 0, 1), [], 3)
+    verdicts = model.on_response(response_header(model, request), [7], 3400)
+    assert verdicts == {Verdict.CLAIM, Verdict.LATE}
+    model.on_completion(False, 1, ErrCode.READ_TIMEOUT, 2, [0], 3700)
+    assert model.tags_in_use() == []
+
+
+def test_local_completions():
+    model = make_model()
+    unsupported = model.accept(True, 9, 0x40_0000_0000, 63, cycle=0)
+    decode = model.accept(False, 9, 0x40, 0, cycle=1)
+    assert unsupported.local_codes == {ErrCode.UNSUPPORTED}
+    assert decode.local_codes == {ErrCode.DECODE}
+    model.force_fail(100, 2)
+    failed = model.accept(False, 9, 0x40_0000_0000, 0, cycle=3)
+    assert failed.local_codes == {ErrCode.DEST_FAILED}
+    model.on_completion(True, 9, ErrCode.UNSUPPORTED, 2, [], 10)
+    model.on_completion(False, 9, ErrCode.DECODE, 3, [0], 10)
+    with pytest.raises(ModelError, match="resp"):
+        model.on_completion(False, 9, ErrCode.DEST_FAILED, 3, [0], 11)
+
+
+def test_timeout_window_numbers():
+    config = Config(timebase_div=1, epoch_ticks=[105] * 4)
+    assert timeout_window(config, 0) == (3360, 4200)
+
+
+def test_all_tags_quarantined():
+    model = make_model(fail_threshold=16, suspect_threshold=16)
+    for tag in range(512):
+        request = model.accept(False, tag % 256, 0x40_0000_0000 + 0x40 * tag, 0, cycle=tag)
+        model.on_transmit(request_header(model, request, tag, 1), [], tag + 5)
+    for tag in range(512):
+        model.on_completion(False, tag % 256, ErrCode.READ_TIMEOUT, 2, [0], 5000 + tag)
+    assert model.quarantined_count() == 512
+    refused = model.accept(False, 1, 0x40_0000_0000, 0, cycle=6000)
+    assert refused.local_codes == {ErrCode.TAGS_QUARANTINED}
