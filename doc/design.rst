@@ -83,7 +83,7 @@ Request path
 
 Ingress handles one request per cycle. An AR enters its pipeline at once. An AW is checked first and then waits in a staging queue until all of its W beats are in the write data buffer, so a write whose data is late never holds the reads behind it in the in-order request queue. An unsupported AW never enters the buffer. Its W beats are taken and dropped, and it completes after WLAST, so a burst longer than the buffer cannot block the write channel.
 
-The pipeline checks the request, decodes the address through the map RAM, looks up the destination's health and the ID's class, and allocates. A link request takes the free-list head, reserves its read beats in the reorder buffer, appends its token to its ID's list, and is written to the context RAM and the timer RAM. The destination's health is looked up again in the allocation cycle, so a request that waited for a tag while its destination failed completes locally with DEST_FAILED instead of following the drain marker.
+The AR skid queue and the write staging queue store the raw address. A stage of its own registers the request picked from them, and the aperture subtract runs from that register, split at bit 32 into a carry-select, because a 64-bit subtract straight from the AXI pins does not fit the cycle. The pipeline then checks the request, decodes the address through the map RAM, looks up the destination's health and the ID's class, and allocates. A link request takes the free-list head, reserves its read beats in the reorder buffer, appends its token to its ID's list, and is written to the context RAM and the timer RAM. The destination's health is looked up again in the allocation cycle, so a request that waited for a tag while its destination failed completes locally with DEST_FAILED instead of following the drain marker.
 
 When the free list is empty, ingress waits while any tag is PENDING or OUTSTANDING, because such a tag comes back within 1.25T. When every tag is QUARANTINED nothing comes back until a late response or a drain, so link requests complete locally with TAGS_QUARANTINED.
 
@@ -120,7 +120,7 @@ Each destination has a state and a 4-bit strike counter in flops, so strikes and
 Completer
 ---------
 
-In the bridge build the completer takes inbound requests from VC 0 into one of 256 slots and issues them on its AXI4 master with the local base address added and the source node's low eight bits as the AXI ID. It keeps a read list and a write list of slots per ID, because local memory may return a B before an earlier read's R data. Read data is collected and sent as one response message. A local timeout, by the same epoch scheme, answers a slot with status 3 and drops the late local response. A drain marker is answered after every earlier request from its source has been answered.
+In the bridge build the completer takes inbound requests from VC 0 into one of 256 slots and issues them on its AXI4 master with the local base address added and the source node's low eight bits as the AXI ID. It keeps a read list and a write list of slots per ID, because local memory may return a B before an earlier read's R data. Read data is collected and sent as one response message. R and B from local memory pass through two-entry register slices before the list lookup, so RREADY and BREADY come from flops. A local timeout, by the same epoch scheme, answers a slot with status 3 and drops the late local response. A drain marker is answered after every earlier request from its source has been answered.
 
 Clock enables and reset
 -----------------------

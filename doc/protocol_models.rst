@@ -92,7 +92,7 @@ We had to decide the following to write the models. The specification should car
 Counterexamples and fixes
 -------------------------
 
-Each counterexample below is written as a top-level test case. Each gives the stimulus, what the specification expects, and what the plan as first written did.
+Each counterexample below gives the stimulus, what the specification expects, and what the plan as first written did. The test that covers each one in simulation is named in the design review record: M1 to M5 are top-level tests, and P3 to P5, which need exact cycle alignment inside the reorder buffer, are unit tests of ``atl_rob``.
 
 .. list-table::
    :header-rows: 1
