@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Build and run the atl_link unit tests under Verilator, in both builds."""
 import argparse
+import os
 import sys
 from pathlib import Path
 
@@ -18,6 +19,10 @@ SOURCES = [
     HERE / "tb_atl_link.sv",
 ]
 
+# Line, branch and cover-point data for make coverage
+COVERAGE_ARGS = (["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000"]
+                 if os.environ.get("ATL_COVERAGE") else [])
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -31,7 +36,7 @@ def main():
             sources=SOURCES,
             hdl_toplevel="tb_atl_link",
             parameters={"HAS_COMPLETER": has_completer},
-            build_args=["--assert"],
+            build_args=["--assert", *COVERAGE_ARGS],
             build_dir=build_dir,
             timescale=("1ns", "1ps"),
             always=True,

@@ -2,6 +2,7 @@
 """Builds the table and matcher testbench and runs its cocotb tests."""
 
 import argparse
+import os
 import sys
 from pathlib import Path
 
@@ -25,6 +26,10 @@ SOURCES = [
     "dv/unit/ort/atl_ort_tb.sv",
 ]
 
+# Line, branch and cover-point data for make coverage
+COVERAGE_ARGS = (["--coverage-line", "--coverage-user", "--output-split-cfuncs", "1000"]
+                 if os.environ.get("ATL_COVERAGE") else [])
+
 
 def main():
     parser = argparse.ArgumentParser()
@@ -32,13 +37,15 @@ def main():
     parser.add_argument("--sim", default="verilator")
     parser.add_argument("--num-tags", type=int, default=64)
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--testcase", action="append", default=None, help="run only this test")
     args = parser.parse_args()
 
     build_dir = Path(args.build_dir).resolve() / f"tags{args.num_tags}"
     runner = get_runner(args.sim)
     build_args = []
     if args.sim == "verilator":
-        build_args = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique"]
+        build_args = ["--assert", "-Wno-fatal", "--x-assign", "unique", "--x-initial", "unique",
+                      *COVERAGE_ARGS]
     runner.build(
         sources=[ROOT / s for s in SOURCES],
         hdl_toplevel="atl_ort_tb",
@@ -54,6 +61,7 @@ def main():
         test_dir=Path(__file__).resolve().parent,
         build_dir=build_dir,
         seed=args.seed,
+        testcase=args.testcase,
         plusargs=test_args,
         results_xml=str(build_dir / "results.xml"),
     )
