@@ -101,7 +101,7 @@ The reorder buffer keeps one linked list per ID and channel (256 read and 256 wr
 
 Aborted tokens carry a deadline, so they go to a priority ready queue that each engine serves first. A token that is ready ahead of an aborted token on the same ID is served with priority too, because otherwise the error waits behind every answered read queued on other IDs.
 
-The R engine returns one 64 B read per cycle even on a single ID. It walks the next pointers speculatively, with the next-pointer RAM output feeding its own read address through one mux, and checks done on the registered token one stage later. A token found not done stays at the head for the done-while-head path.
+The R engine returns one 64 B read per cycle, on a single ID and on many. While its ready queue is empty it walks the next pointers speculatively, with the next-pointer RAM output feeding its own read address through one mux, and checks done on the registered token one stage later. A token found not done stays at the head for the done-while-head path. While the queue holds a token, we take that token instead and park the walk's next token for one cycle. A parked token that is done is loaded if the engine is free, and otherwise it leaves by the same stop path as a walk candidate, so a successor that is not done yet never costs a return cycle.
 
 Timeouts
 --------

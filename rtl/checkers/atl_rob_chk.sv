@@ -51,6 +51,10 @@ module atl_rob_chk #(
     input logic [        1:0][TOKEN_W-1:0] cand_token,
     input logic [        1:0]              cand_popped,
     input logic [        1:0]              cand_done,
+    input logic [        1:0]              cand_sure,
+    input logic [        1:0]              cand_stop,
+    input logic [        1:0]              park_stop,
+    input logic [        1:0][TOKEN_W-1:0] stop_token,
     input logic [        1:0]              stop_ready,
     input logic [        1:0]              take,
 
@@ -93,6 +97,8 @@ module atl_rob_chk #(
   logic ret_unowed;
   logic group_flag_wrong;
   logic prio_flag_wrong;
+  logic two_stops;
+  logic sure_not_done;
 
   // Shadow of each token's life
   always_comb begin
@@ -121,7 +127,13 @@ module atl_rob_chk #(
       end
     end
     for (int ch = 0; ch < 2; ch++) begin
-      if (stop_ready[ch] || (take[ch] && !cand_popped[ch])) begin
+      if (stop_ready[ch]) begin
+        if (serve_event[stop_token[ch]] || served_q[stop_token[ch]]) begin
+          serve_twice = 1'b1;
+        end
+        serve_event[stop_token[ch]] = 1'b1;
+      end
+      if (take[ch] && !cand_popped[ch]) begin
         if (serve_event[cand_token[ch]] || served_q[cand_token[ch]]) begin
           serve_twice = 1'b1;
         end
@@ -164,6 +176,20 @@ module atl_rob_chk #(
         if (finish_event[t] || (ret_valid && ret_tag == TAG_W'(t))) begin
           ret_owed_q[t] <= finish_event[t];
         end
+      end
+    end
+  end
+
+  // Walk stops and committed candidates
+  always_comb begin
+    two_stops = 1'b0;
+    sure_not_done = 1'b0;
+    for (int ch = 0; ch < 2; ch++) begin
+      if (cand_stop[ch] && park_stop[ch]) begin
+        two_stops = 1'b1;
+      end
+      if (cand_valid[ch] && cand_sure[ch] && !cand_done[ch]) begin
+        sure_not_done = 1'b1;
       end
     end
   end
@@ -219,6 +245,12 @@ module atl_rob_chk #(
   a_popped_done_wr :
   assert property (@(posedge clk) disable iff (!rst_n)
       cand_valid[1] && cand_popped[1] |-> cand_done[1]);
+
+  a_one_stop :
+  assert property (@(posedge clk) disable iff (!rst_n) !two_stops);
+
+  a_sure_done :
+  assert property (@(posedge clk) disable iff (!rst_n) !sure_not_done);
 
   a_complete_once :
   assert property (@(posedge clk) disable iff (!rst_n) !complete_twice);
@@ -298,6 +330,10 @@ bind atl_rob atl_rob_chk #(
     .cand_token    (cand_token),
     .cand_popped   (cand_popped),
     .cand_done     (cand_done),
+    .cand_sure     ({g_list[1].u_list.cand_sure, g_list[0].u_list.cand_sure}),
+    .cand_stop     ({g_list[1].u_list.cand_stop, g_list[0].u_list.cand_stop}),
+    .park_stop     ({g_list[1].u_list.park_stop, g_list[0].u_list.park_stop}),
+    .stop_token    (stop_token),
     .stop_ready    (stop_ready),
     .take          (take),
     .r_done_valid  (r_done_valid),

@@ -2,6 +2,7 @@
 module atl_fifo #(
     parameter int unsigned DEPTH = 4,
     parameter int unsigned WIDTH = 8,
+    parameter bit GATE_STORAGE = 1'b0,
     localparam int unsigned CNT_W = $clog2(DEPTH + 1),
     localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
@@ -16,7 +17,7 @@ module atl_fifo #(
     output logic [CNT_W-1:0] count
 );
 
-  logic [WIDTH-1:0] mem[DEPTH];
+  logic [WIDTH-1:0] mem    [DEPTH];
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
   logic             push;
@@ -28,10 +29,27 @@ module atl_fifo #(
   assign pop       = out_valid & out_ready;
   assign out_data  = mem[rd_ptr];
 
-  // Storage
-  always_ff @(posedge clk) begin
-    if (push) begin
-      mem[wr_ptr] <= in_data;
+  // Storage, optionally behind a clock gate opened by push
+  if (GATE_STORAGE) begin : g_gated
+    logic mem_clk;
+
+    atl_clock_gate u_mem_cg (
+        .clk      (clk),
+        .en       (push),
+        .test_en  (1'b0),
+        .clk_gated(mem_clk)
+    );
+
+    always_ff @(posedge mem_clk) begin
+      if (push) begin
+        mem[wr_ptr] <= in_data;
+      end
+    end
+  end else begin : g_plain
+    always_ff @(posedge clk) begin
+      if (push) begin
+        mem[wr_ptr] <= in_data;
+      end
     end
   end
 

@@ -99,7 +99,13 @@ module atl_rob #(
   logic [1:0] cand_prio;
   logic [1:0] engine_ready;
   logic [1:0] take;
+  logic [1:0] park_valid;
+  logic [1:0][TOKEN_W-1:0] park_token;
+  logic [1:0] park_done;
   logic [1:0] stop;
+  logic [1:0][TOKEN_W-1:0] stop_token;
+  logic [1:0][ID_W-1:0] stop_id;
+  logic [1:0] stop_done;
   logic [1:0] stop_hit;
   logic [1:0] stop_ready;
   logic [1:0] list_busy;
@@ -248,8 +254,9 @@ module atl_rob #(
 
   // Readiness. A token becomes ready in exactly two ways: it completes while it
   // waits at the head (done while head), or the walk stops on it because it was
-  // not done or must give way to aborted tokens (head while done). A completion
-  // in the cycle of the stop is forwarded here, or the ID would hang.
+  // not done, must give way to aborted tokens or was parked and not loaded (head
+  // while done). A completion in the cycle of the stop is forwarded here, or the
+  // ID would hang.
   always_comb begin
     ready_set = '0;
     for (int i = 0; i < NUM_CPL; i++) begin
@@ -260,13 +267,13 @@ module atl_rob #(
     for (int ch = 0; ch < 2; ch++) begin
       stop_hit[ch] = 1'b0;
       for (int i = 0; i < NUM_CPL; i++) begin
-        if (cpl_valid_q[i] && cpl_token_q[i] == cand_token[ch]) begin
+        if (cpl_valid_q[i] && cpl_token_q[i] == stop_token[ch]) begin
           stop_hit[ch] = 1'b1;
         end
       end
-      stop_ready[ch] = stop[ch] & (done_q[cand_token[ch]] | stop_hit[ch]);
+      stop_ready[ch] = stop[ch] & (stop_done[ch] | stop_hit[ch]);
       if (stop_ready[ch]) begin
-        ready_set[ch][cand_id[ch]] = 1'b1;
+        ready_set[ch][stop_id[ch]] = 1'b1;
       end
     end
   end
@@ -286,7 +293,7 @@ module atl_rob #(
         if (take[ch] && cand_token[ch] == TOKEN_W'(t)) begin
           done_clr[t] = 1'b1;
         end
-        if (stop[ch] && !stop_ready[ch] && cand_token[ch] == TOKEN_W'(t)) begin
+        if (stop[ch] && !stop_ready[ch] && stop_token[ch] == TOKEN_W'(t)) begin
           head_set[t] = 1'b1;
         end
         if (append_head[ch] && app_token_q == TOKEN_W'(t)) begin
@@ -356,13 +363,14 @@ module atl_rob #(
         .clk_gated(cpl_clk)
     );
 
-    // Done and head flags change only on an append, a completion or a take or stop
-    // of a walk candidate. The gate opens for any of them on a token of the bank,
-    // which keeps its enable off the done lookup of the walk.
+    // Done and head flags change only on an append, a completion, or a take or stop
+    // of a walk candidate or parked token. The gate opens for any of them on a token
+    // of the bank, which keeps its enable off the done lookup of the walk.
     always_comb begin
       state_en = app_bank_en | cpl_bank_en | !rst_n;
       for (int ch = 0; ch < 2; ch++) begin
         state_en = state_en | (cand_valid[ch] && in_token_bank(cand_token[ch]));
+        state_en = state_en | (park_valid[ch] && in_token_bank(park_token[ch]));
       end
     end
 
@@ -457,6 +465,8 @@ module atl_rob #(
     assign list_append[ch] = app_valid_q & (app_write_q == ch[0]);
     assign cand_done[ch]   = done_q[cand_token[ch]];
     assign cand_prio[ch]   = prio_q[cand_token[ch]];
+    assign park_done[ch]   = done_q[park_token[ch]];
+    assign stop_done[ch]   = park_valid[ch] ? park_done[ch] : cand_done[ch];
 
     always_comb begin
       for (int i = 0; i < NUM_CPL; i++) begin
@@ -487,7 +497,12 @@ module atl_rob #(
         .cand_prio   (cand_prio[ch]),
         .engine_ready(engine_ready[ch]),
         .take        (take[ch]),
+        .park_valid  (park_valid[ch]),
+        .park_token  (park_token[ch]),
+        .park_done   (park_done[ch]),
         .stop        (stop[ch]),
+        .stop_token  (stop_token[ch]),
+        .stop_id     (stop_id[ch]),
         .ready_push  (ready_push[ch]),
         .list_busy   (list_busy[ch])
     );

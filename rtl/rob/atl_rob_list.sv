@@ -3,7 +3,9 @@
 // flops and next pointers in a RAM. A head that is done sets the ID's ready bit, a
 // round-robin arbiter moves ready heads (IDs with aborted tokens first) into a short
 // queue, and the walk takes a token from there and follows the next pointers while
-// tokens are done.
+// tokens are done. While the queue holds a token, the walk parks the next token of
+// its list for a cycle instead of loading it, so a successor that is not done yet
+// never costs a return cycle.
 module atl_rob_list #(
     parameter int unsigned NUM_TOKENS = atl_pkg::NUM_TOKENS,
     parameter int unsigned TOKEN_W = atl_pkg::TOKEN_W,
@@ -41,7 +43,14 @@ module atl_rob_list #(
     input  logic               cand_prio,
     input  logic               engine_ready,
     output logic               take,
+
+    output logic               park_valid,
+    output logic [TOKEN_W-1:0] park_token,
+    input  logic               park_done,
+
     output logic               stop,
+    output logic [TOKEN_W-1:0] stop_token,
+    output logic [   ID_W-1:0] stop_id,
 
     output logic ready_push,
     output logic list_busy
@@ -58,11 +67,20 @@ module atl_rob_list #(
 
   // Walk and next-pointer RAM
   logic cand_tail;
+  logic cand_sure;
+  logic cand_stop;
   logic may_continue;
   logic prio_wait;
+  logic successor;
   logic load_walk;
   logic load_pop;
+  logic load_park;
   logic cand_free;
+  logic [ID_W-1:0] park_id;
+  logic park_ready;
+  logic park_next;
+  logic park_stop;
+  logic [TOKEN_W-1:0] other_token;
   logic next_rd_en;
   logic [TOKEN_W-1:0] next_rd_addr;
   logic [TOKEN_W-1:0] next_rd_data;
@@ -140,22 +158,40 @@ module atl_rob_list #(
   end
 
   // Walk decision
+  //
+  // A popped or parked candidate is known done when it is loaded and is always
+  // taken (cand_sure). Only a candidate loaded by the walk itself can stop.
   assign cand_tail = (tail_q[cand_id] == cand_token);
   assign prio_wait = any_prio | (pick_valid_q & pick_prio_q) | (queue_prio_q != '0);
-  assign may_continue = cand_popped | prio_nz_q[cand_id] | !prio_wait;
+  assign may_continue = cand_sure | prio_nz_q[cand_id] | !prio_wait;
   assign take = cand_valid & cand_done & may_continue & engine_ready;
-  assign stop = cand_valid & !cand_popped & !(cand_done & may_continue);
+  assign cand_stop = cand_valid & !cand_sure & !(cand_done & may_continue);
+  assign cand_free = !cand_valid | take | cand_stop;
 
-  assign cand_free = !cand_valid | take | stop;
-  assign load_walk = take & !cand_tail;
-  assign load_pop = cand_free & !load_walk & queue_valid;
+  // Next candidate: a done parked token, else the walk while the queue is empty,
+  // else the queue. The walk's next token is parked whenever it is not loaded.
+  assign park_ready = park_valid & park_done & (prio_nz_q[park_id] | !prio_wait);
+  assign successor = take & !cand_tail;
+  assign load_park = cand_free & park_ready;
+  assign load_walk = successor & !park_ready & !queue_valid;
+  assign load_pop = cand_free & !park_ready & queue_valid;
+  assign park_next = successor & !load_walk;
+  assign park_stop = park_valid & !load_park;
+
+  // A parked token that is not loaded leaves as a stop in the same way as a walk
+  // candidate. The two never stop in one cycle, because a token is parked only
+  // when a popped or parked one is loaded.
+  assign stop = cand_stop | park_stop;
+  assign stop_token = park_valid ? park_token : cand_token;
+  assign stop_id = park_valid ? park_id : cand_id;
 
   // The RAM output goes straight back to its own read address, and the token it
   // names is checked for done one cycle later from the cand register. A write to
   // the word we hold is captured, because the RAM returns old data.
   assign walk_next = fwd_valid_q ? fwd_q : next_rd_data;
-  assign next_rd_en = load_walk | load_pop;
-  assign next_rd_addr = load_walk ? walk_next : queue_token;
+  assign other_token = park_ready ? park_token : queue_token;
+  assign next_rd_en = load_walk | load_pop | load_park;
+  assign next_rd_addr = load_walk ? walk_next : other_token;
   assign held_addr = next_rd_en ? next_rd_addr : cand_token;
 
   always_ff @(posedge clk) begin
@@ -164,6 +200,7 @@ module atl_rob_list #(
       cand_token  <= '0;
       cand_id     <= '0;
       cand_popped <= 1'b0;
+      cand_sure   <= 1'b0;
     end else begin
       if (cand_free) begin
         cand_valid <= next_rd_en;
@@ -171,10 +208,29 @@ module atl_rob_list #(
       if (next_rd_en) begin
         cand_token  <= next_rd_addr;
         cand_popped <= load_pop;
+        cand_sure   <= load_pop | load_park;
       end
       if (load_pop) begin
         cand_id <= queue_id;
+      end else if (load_park) begin
+        cand_id <= park_id;
       end
+    end
+  end
+
+  // Parked next token, held for one cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      park_valid <= 1'b0;
+    end else if (park_next || park_valid) begin
+      park_valid <= park_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (park_next) begin
+      park_token <= walk_next;
+      park_id    <= cand_id;
     end
   end
 
@@ -399,7 +455,7 @@ module atl_rob_list #(
         nz_d[i] = inc_any || (prio_nz_q[FIRST+i] && !(dec && prio_cnt_q[FIRST+i] == CNT_W'(1)));
         tail_en[i] = append_valid && append_id == ID_W'(FIRST + i);
         head_from_append[i] = append_head && append_id == ID_W'(FIRST + i);
-        head_en[i] = head_from_append[i] || (stop && cand_id == ID_W'(FIRST + i));
+        head_en[i] = head_from_append[i] || (stop && stop_id == ID_W'(FIRST + i));
       end
     end
 
@@ -409,7 +465,7 @@ module atl_rob_list #(
     always_comb begin
       bank_en = !rst_n;
       bank_en = bank_en | (append_valid && in_bank(append_id));
-      bank_en = bank_en | (stop && in_bank(cand_id));
+      bank_en = bank_en | (stop && in_bank(stop_id));
       bank_en = bank_en | (take && cand_prio && in_bank(cand_id));
       for (int s = 0; s < NUM_SRC; s++) begin
         bank_en = bank_en | (prio_valid[s] && in_bank(prio_id[s]));
@@ -441,7 +497,7 @@ module atl_rob_list #(
           tail_bank[i] <= append_token;
         end
         if (head_en[i]) begin
-          head_bank[i] <= head_from_append[i] ? append_token : cand_token;
+          head_bank[i] <= head_from_append[i] ? append_token : stop_token;
         end
       end
     end
@@ -455,6 +511,6 @@ module atl_rob_list #(
     end
   end
 
-  assign list_busy = (|live_q) | (|ready_q) | pick_valid_q | queue_valid | cand_valid;
+  assign list_busy = (|live_q) | (|ready_q) | pick_valid_q | queue_valid | cand_valid | park_valid;
 
 endmodule

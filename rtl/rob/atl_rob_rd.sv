@@ -226,8 +226,9 @@ module atl_rob_rd #(
   // is not needed.
   /* verilator lint_off PINCONNECTEMPTY */
   atl_fifo #(
-      .DEPTH(OUT_DEPTH),
-      .WIDTH(INFO_W + DATA_W)
+      .DEPTH       (OUT_DEPTH),
+      .WIDTH       (INFO_W + DATA_W),
+      .GATE_STORAGE(1'b1)
   ) u_out (
       .clk      (clk),
       .rst_n    (rst_n),

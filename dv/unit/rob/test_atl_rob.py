@@ -33,6 +33,13 @@ def check(cond, message):
         raise ModelError(message)
 
 
+def value_of(signal):
+    try:
+        return int(signal.value)
+    except ValueError:
+        return 0
+
+
 async def random_traffic(env, requests, ids, rate=0.8, **kwargs):
     sent = 0
     while sent < requests:
@@ -155,6 +162,47 @@ async def test_full_rate_many_ids(dut):
 
 
 @cocotb.test()
+async def test_full_rate_rotating_ids(dut):
+    """Responses one per cycle on 16 rotating IDs, two or more reads queued per ID."""
+    env = RobEnv(dut, seed=23)
+    await env.start()
+    env.match_in_order = True
+    env.match_with_last = True
+    reads = 600
+    for i in range(reads):
+        env.submit(Request(i % 16, False, 1, False, SRC_MATCH, ERR_NONE, 30))
+    await env.drain()
+    cycles = env.r_accept_cycles
+    rate = (len(cycles) - 1) / (cycles[-1] - cycles[0])
+    dut._log.info("rotating IDs: %d beats, %.3f per cycle after the first", len(cycles), rate)
+    check(len(cycles) == reads, "beat count")
+    check(rate >= 0.95, f"rotating IDs: {rate:.3f} beats per cycle")
+
+
+@cocotb.test()
+async def test_full_rate_hot_id(dut):
+    """A walk down one busy ID interleaves with single reads on other IDs at full rate."""
+    env = RobEnv(dut, seed=24)
+    await env.start()
+    env.match_in_order = True
+    env.match_with_last = True
+    parked = []
+    env.monitors.append(lambda: parked.append(value_of(dut.u_dut.g_list[0].u_list.load_park)))
+    reads = 600
+    for i in range(reads):
+        env.submit(Request(9 if i % 4 else 16 + (i // 4) % 200, False, 1, False, SRC_MATCH,
+                           ERR_NONE, 30))
+    await env.drain()
+    cycles = env.r_accept_cycles
+    rate = (len(cycles) - 1) / (cycles[-1] - cycles[0])
+    dut._log.info("hot ID: %d beats, %.3f per cycle after the first, %d parked loads",
+                  len(cycles), rate, sum(parked))
+    check(len(cycles) == reads, "beat count")
+    check(sum(parked) > 0, "no parked token was loaded")
+    check(rate >= 0.95, f"hot ID: {rate:.3f} beats per cycle")
+
+
+@cocotb.test()
 async def test_priority_ahead_of_abort(dut):
     """An aborted read and the ready read ahead of it overtake a full ready set."""
     env = RobEnv(dut, seed=31)
@@ -258,13 +306,6 @@ async def test_reset_mid_traffic(dut):
 # Pipeline cases from the protocol models (P3, P4, P5), on both channels. Each
 # sweeps the gap between two requests on one ID so that one gap lines up the
 # coincidence inside the list, and a probe on the list counts that it happened.
-def value_of(signal):
-    try:
-        return int(signal.value)
-    except ValueError:
-        return 0
-
-
 class ListProbe:
     def __init__(self, dut, channel):
         self.list = dut.u_dut.g_list[channel].u_list
