@@ -1,5 +1,5 @@
-Verification of the requester build
-===================================
+Verification
+============
 
 We check the requester build at its ports against a Python reference model of the tag lifecycle. The model and the tests were written from the interface specification and the register map only, never from the RTL. The testbench runs in cocotb on Verilator with assertions enabled, so the bound checkers fire during every test.
 
@@ -112,6 +112,84 @@ Random tests run on fixed seeds (``TB_SEED``, default 1).
 The random-initial-state run builds the block with ``--x-assign unique --x-initial unique`` and runs ``test_random_traffic`` with ``+verilator+rand+reset+2``.
 
 The timeout window is measured from the AXI handshake of a read, or the later of AW and WLAST of a write, to the handshake of its response. The specification measures from allocation, which comes a few cycles after the handshake, so the upper bound is checked with 8 cycles of margin.
+
+Timeouts, quarantine, health and drains
+---------------------------------------
+
+A second set of top-level tests covers what happens when responses do not come back. It uses the same model, agents and scoreboard, with a few additions in ``dv/tb/atl_fault_env.py``. The remote node can hold chosen responses and answer drain markers after a set delay or never, and it logs every request in VC 0 order. The model also accepts the outcomes that only a race at the ports can decide, such as a request to a destination that has just answered its drain marker, which either completes with DEST_FAILED or goes out once the release walk is done. A quarantine watch fails the test if any request leaves on a tag that is still quarantined.
+
+The timeout window is measured from the AR handshake of a read and from the AW handshake of a write for the upper bound, and from the later of AW and WLAST for the lower bound, with no margin. Each figure is the completion cycle minus the issue cycle, divided by T.
+
+To hit a response and a timeout in the same cycle we do not need to see inside the block. Each run starts from reset and issues one request at the same cycle, so its abort always falls on the same cycle, and only the arrival of its held response moves. A bisection finds the first arrival cycle at which the abort wins, and the four cycles on each side of it are run too. At the smallest T the response wins up to 3,397 cycles after issue and the abort from 3,398 on, for 64 B reads, 256 B reads and writes alike.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``test_timeout_window`` (make ``timeout_window``)
+     - 32 reads and writes of 1 to 4 beats to silent destinations per setting, at TIMEBASE_DIV 1 (classes at EPOCH_TICKS 105, 120, 140 and 160), 2, 4 and 8 (EPOCH_TICKS 105), next to full-rate reads and writes elsewhere and a failure walk of 64 256 B reads that lands on the first timeouts. Prints ``timeout_window T=<cycles>: min <x>T max <y>T``
+     - window target, R5, R6, R14
+   * - ``test_fail_target`` (make ``fail_target``)
+     - 512 64 B reads and writes outstanding to one silent destination, then FORCE_FAIL, then a drain. Prints ``fail_target: <cycles>``
+     - failure target, one log record per failure, drain of 512 quarantined tags
+   * - ``test_response_meets_timeout``
+     - bisection of a 64 B read's response arrival around its abort
+     - response and timeout in the same cycle
+   * - ``test_late_response_after_generation_wrap``
+     - a quarantined tag whose late response arrives after every other tag was used 17 times, with a stale copy before it
+     - late response after the generation wrap, no reuse while quarantined
+   * - ``test_fail_while_waiting_for_credit``
+     - FORCE_FAIL with requests at the head of the request queue and VC 0 credit returning from 4 cycles before to 8 cycles after the command
+     - failure while waiting for credit, the cycle credit arrives
+   * - ``test_write_timeout_unknown``
+     - a write and a read to a silent destination, log records, counters, strikes and interrupts
+     - WRITE_UNKNOWN against READ_TIMEOUT, error log fields
+   * - ``test_tags_quarantined_irq``
+     - all 512 tags quarantined, then TAGS_QUARANTINED with its interrupt, then a request that waits for the one live tag
+     - TAGS_QUARANTINED and the wait rule
+   * - ``test_error_log_overflow``
+     - ten timeouts against an eight-record log, then ``CNT_CLEAR``
+     - log order, overflow count
+   * - ``test_strikes_suspect_then_failed``
+     - timeouts to one destination up to FAIL_THRESHOLD (read from ``HEALTH_THRESH``) while another streams at full rate
+     - SUSPECT and FAILED by strikes, R8
+   * - ``test_claim_clears_strikes``
+     - a claimed response between timeouts
+     - strike clear
+   * - ``test_drain_after_walk``
+     - refused commands, the marker behind requests queued on VC 0 credit, release of 24 quarantined tags, HEALTHY, counters and interrupt
+     - drain
+   * - ``test_drain_timeout``
+     - an unanswered marker with DRAIN_TIMEOUT 600, then an answered drain
+     - drain timeout
+   * - ``test_drain_with_late_responses``
+     - 48 late responses spread across the drain marker and its answer
+     - drain while late responses arrive
+   * - ``test_r2_late_response_after_abort``, ``test_r4_same_cycle_exactly_once``
+     - the same bisection for a 128 B write and a 256 B read, checking the counters, the log and TAG_COUNT after each run
+     - R2, R4
+   * - ``test_r3_timeout_while_waiting_for_credit``
+     - writes that time out while VC 0 has no credit, with credit returning among their aborts
+     - R3
+   * - ``test_r5_window_with_full_rate_traffic``, ``test_r6_window_with_walk_and_long_reads``
+     - one pass of the window test at the smallest T, without and with the walk
+     - R5, R6
+   * - ``test_r13_timer_write_meets_sweep``
+     - 512 tags freed by late responses about 40 epochs after issue and reused at once while the sweep runs
+     - R13
+   * - ``test_r14_class_per_id``
+     - IDs in classes with T from 3,360 to 6,720 cycles on one silent destination
+     - R14
+   * - ``test_r15_drain_answer_then_new_requests``
+     - requests to the destination from the cycle its drain answer arrives until four have gone out, then their timeouts
+     - R15
+   * - ``test_case1_pending_requests_of_failed_destination`` to ``test_case6_tokens_ahead_of_abort``
+     - second-review cases 1, 3, 4, 5 and 6 (case 6 with RREADY high one cycle in four, which the timeout bound does not assume)
+     - second review
+
+``make test_timeout``, ``make test_health`` and ``make test_review`` run the three modules, and ``make timeout_window`` and ``make fail_target`` the two targets. Results go to ``build/tb_health`` unless ``TB_HEALTH_BUILD`` says otherwise.
 
 Running
 -------
