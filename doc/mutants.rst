@@ -2,20 +2,252 @@ Mutants
 =======
 
 The mutants are deliberate test bugs. Each one is a one-line fault in the RTL
-(``==`` turned into ``!=``, a constant flipped, the arms of a ternary swapped)
-that we apply to a copy of ``rtl/`` and ``dv/`` under ``build/mutants/``, never
-to the repository, and then run against the one test that should catch it. The
-table in ``dv/mutants/mutants.tsv`` is the record: it holds every mutant with
-its file, line, unit, kind (control or data), old and new text and its test.
+(``==`` turned into ``!=``, a constant flipped, ``&&`` turned into ``||``) that
+we apply to a copy of the design under ``build/mutants/``, never to the
+repository, and then run against the one test that should catch it. The table
+in ``dv/mutants/mutants.tsv`` is the record. It holds every mutant with its
+file, line, unit, kind (control or data), old and new text and its test.
 ``dv/mutants/draw.py`` drew the 30 rows once with ``shuf`` from a fixed seed,
 half of them in control logic and at least two in each unit, and it can only
-add rows to the table later. ``make mutants`` first checks that every test
-passes on an unmodified copy, then runs each row and writes
-``build/mutants/results.tsv``. A mutant is killed when its test fails,
-including by the cycle watchdog or an assertion. A build error or a wall-clock
-time-out is never a kill. A survivor needs a new test or a proof of
-equivalence, and at most two may be waived in ``dv/mutants/waivers.tsv``, each
-with a reason. A row leaves the table only when it no longer builds or its line
-is gone, and ``make mutants_apply`` checks that every row still applies without
-running anything. ``MUTANT_UNITS`` limits a run to some units, so that a unit's
-rows can join CI as soon as its own tests pass.
+add rows to the table later.
+
+Running them
+------------
+
+``make mutants`` first runs every test of the table on an unmodified copy.
+The rows of a test that fails there are reported as not run, and the run
+fails, because no kill against that test would mean anything. Each other row
+is then copied, patched and run, up to ``MUTANT_JOBS`` (4) at a time, and the
+slowest tests start first. The results go to ``build/mutants/results.tsv``,
+and the run ends with two summary lines, for example::
+
+    28 killed, 1 equivalent, 1 survived (1 waived), 0 no-build, 0 timeout, 0 gone, 0 not run
+    30 passed, 0 failed
+
+A mutant is killed when its test fails, including by an assertion or by the
+cycle watchdog of the testbench. A build error is never a kill, and neither is
+a wall-clock time-out. A mutant run stops at the first test that cocotb reports
+as failed, because that already kills it, and a broken design often makes every
+later test wait for its own time limit. A run may take eight times as long as
+its test did on the unmodified copy, plus three minutes, before it is stopped.
+
+Where a line has moved, the script finds it again by its old text, first in its
+own file and then in the other files of the same folder (a unit that was split
+keeps its lines there). A row leaves the table only when it no longer builds or
+its line is gone, and ``make mutants_apply`` checks that every row still
+applies without running anything. ``MUTANT_UNITS`` and ``MUTANT_IDS`` limit a
+run to some units or rows.
+
+Closing a survivor
+------------------
+
+A survivor needs a new test that kills it or a proof that it is equivalent.
+A proof is an eqy configuration ``dv/mutants/equiv/<id>.eqy``, with ``@GOLD@``
+and ``@GATE@`` standing for the unmodified copy and the patched one. ``make
+mutants`` runs it for every survivor that has one, and a row whose proof passes
+is counted as equivalent. At most two survivors may be waived in
+``dv/mutants/waivers.tsv``, each with its reason.
+
+The first runs left these survivors, and this is how each was closed:
+
+* m06 sits in the branch of the matcher that is built only when the table has
+  512 tags, and the unit test ran at 64 and 8 tags. The table testbench now
+  also runs ``test_short_random_events`` at 512 tags.
+* m01, m02, m08, m09, m11 and m21 failed early tests, but a later test then
+  waited forever or for its own time limit, and the runs ended on the wall
+  clock. A run now stops at the first failed test.
+* m22 fails no test until one waits forever for ``lp_req``. The ingress and
+  link testbenches now stop with ``$fatal`` 20,000 cycles after the last
+  reset. Every test there starts with a reset and runs a few thousand cycles
+  at most.
+* m20 changes the start-of-packet bit of the inbound port in the requester
+  build, where valid is tied low and nothing reads the port. eqy proves the
+  link, wired as the requester top wires it, equal with and without the
+  mutant. The proof uses an 8-bit data path, 4-entry RX queues and 8 tags to
+  stay small. The mutated line does not depend on these sizes.
+* m15 is waived. It changes only the reset value of ``clear_valid_q``, and the
+  clear it causes in the first cycle after reset finds every destination
+  already reset, with no strikes to clear and none to block. No eqy proof
+  was tried, because eqy compares the next-state logic of matched registers,
+  and a reset value differs there even though no output can show it.
+
+Results
+-------
+
+The table below was measured with ``make mutants`` (``SIM`` and ``SEED`` at
+their defaults, so the unit tests ran on the simulator named in ``tools/``
+and the table and link tests on Verilator). The 26 rows outside the register
+block took 6 minutes with four jobs on a shared 8-core machine, including
+the unmodified runs and the m20 proof, and ended with ``24 killed, 1
+equivalent, 1 survived (1 waived)`` and ``26 passed, 0 failed``. The register
+test adds about two minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Unit
+     - Kind
+     - Result
+     - Killed by
+   * - m01
+     - ingress
+     - data
+     - killed
+     - ``test_unit_ingress``
+   * - m02
+     - ingress
+     - control
+     - killed
+     - ``test_unit_ingress``
+   * - m03
+     - ort
+     - data
+     - killed
+     - ``test_unit_ort``
+   * - m04
+     - ort
+     - control
+     - killed
+     - ``test_unit_ort``
+   * - m05
+     - ort
+     - data
+     - killed
+     - ``test_unit_ort``
+   * - m06
+     - rsp_match
+     - data
+     - killed
+     - ``test_unit_ort`` (``test_short_random_events`` at 512 tags)
+   * - m07
+     - rsp_match
+     - control
+     - killed
+     - ``test_unit_ort``
+   * - m08
+     - rob
+     - data
+     - killed
+     - ``test_unit_rob``
+   * - m09
+     - rob
+     - control
+     - killed
+     - ``test_unit_rob``
+   * - m10
+     - rob
+     - control
+     - killed
+     - ``test_unit_rob``
+   * - m11
+     - rob
+     - control
+     - killed
+     - ``test_unit_rob``
+   * - m12
+     - timeout
+     - data
+     - killed
+     - ``test_unit_timeout``
+   * - m13
+     - timeout
+     - control
+     - killed
+     - ``test_unit_timeout``
+   * - m14
+     - timeout
+     - data
+     - killed
+     - ``test_unit_timeout``
+   * - m15
+     - health
+     - control
+     - survived, waived
+     - none, see above
+   * - m16
+     - health
+     - data
+     - killed
+     - ``test_unit_health``
+   * - m17
+     - health
+     - data
+     - killed
+     - ``test_unit_health``
+   * - m18
+     - health
+     - data
+     - killed
+     - ``test_unit_health``
+   * - m19
+     - link
+     - data
+     - killed
+     - ``test_unit_link``
+   * - m20
+     - link
+     - data
+     - equivalent
+     - none, eqy proof ``dv/mutants/equiv/m20.eqy``
+   * - m21
+     - link
+     - control
+     - killed
+     - ``test_unit_link``
+   * - m22
+     - link
+     - control
+     - killed
+     - ``test_unit_link`` (watchdog)
+   * - m23
+     - completer
+     - control
+     - killed
+     - ``test_unit_completer``
+   * - m24
+     - completer
+     - control
+     - killed
+     - ``test_unit_completer``
+   * - m25
+     - completer
+     - data
+     - killed
+     - ``test_unit_completer``
+   * - m26
+     - completer
+     - data
+     - killed
+     - ``test_unit_completer``
+   * - m27
+     - regs
+     - data
+     - killed
+     - ``test_regs`` (``test_regs_interrupts``)
+   * - m28
+     - regs
+     - control
+     - killed
+     - ``test_regs`` (``test_regs_interrupts``)
+   * - m29
+     - regs
+     - control
+     - killed
+     - ``test_regs`` (``test_regs_interrupts``)
+   * - m30
+     - regs
+     - control
+     - killed
+     - ``test_regs`` (``test_regs_interrupts``)
+
+The regs rows first named ``test_top``, which runs the whole requester build
+for tens of minutes and did not finish on the unmodified design
+(``test_credit_starvation`` printed nothing for 15 minutes). They now name
+``test_regs``, the register test of the bridge build, which reads the
+interrupt status, the counters and the health state back through APB. That
+test does not pass on the unmodified design yet, because
+``test_regs_access`` reads unknown bits, so ``make mutants`` stops at its
+baseline. The four regs results above come from a run with
+``COCOTB_TEST_FILTER`` set to ``test_regs_interrupts|test_regs_log_overflow``,
+and every regs mutant failed ``test_regs_interrupts`` there.

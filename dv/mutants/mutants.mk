@@ -2,9 +2,11 @@
 
 MUTANT_IDS ?=
 MUTANT_UNITS ?=
+MUTANT_JOBS ?= 4
 MUTANT_TIMEOUT ?= 3600
 MUTANT_RUN = $(PYTHON) dv/mutants/run.py --build-dir $(BUILD)/mutants --timeout $(MUTANT_TIMEOUT) \
-  --make-arg SIM=$(SIM) --make-arg SEED=$(SEED) $(addprefix --unit ,$(MUTANT_UNITS)) $(MUTANT_IDS)
+  -j $(MUTANT_JOBS) --make-arg SIM=$(SIM) --make-arg SEED=$(SEED) $(addprefix --unit ,$(MUTANT_UNITS)) \
+  $(MUTANT_IDS)
 
 .PHONY: mutants mutants_apply
 

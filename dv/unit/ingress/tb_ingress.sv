@@ -188,6 +188,22 @@ module tb_ingress #(
   assign tbl_ack = tbl.ack;
   assign tbl_ack_rdata = tbl.ack_rdata;
 
+  // Cycle watchdog. Every test starts with a reset and runs for a few
+  // hundred cycles, so a test still waiting this long after one has hung.
+  localparam int unsigned WATCHDOG_CYCLES = 20000;
+  int unsigned cycles_since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles_since_reset <= 0;
+    end else begin
+      cycles_since_reset <= cycles_since_reset + 1;
+      if (cycles_since_reset == WATCHDOG_CYCLES) begin
+        $fatal(1, "watchdog: %0d cycles since the last reset", WATCHDOG_CYCLES);
+      end
+    end
+  end
+
   // Health model
   dest_state_e dest_state[NUM_DEST];
 

@@ -82,6 +82,22 @@ module tb_atl_link #(
   atl_pkg::atl_cfg_t cfg;
   atl_pkg::atl_evt_t evt;
 
+  // Cycle watchdog. Every test starts with a reset and runs for a few
+  // thousand cycles, so a test still waiting this long after one has hung.
+  localparam int unsigned WATCHDOG_CYCLES = 20000;
+  int unsigned cycles_since_reset;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycles_since_reset <= 0;
+    end else begin
+      cycles_since_reset <= cycles_since_reset + 1;
+      if (cycles_since_reset == WATCHDOG_CYCLES) begin
+        $fatal(1, "watchdog: %0d cycles since the last reset", WATCHDOG_CYCLES);
+      end
+    end
+  end
+
   atl_msg_if req_hdr ();
   atl_msg_if req_data ();
   atl_msg_if cpl_data ();

@@ -6,3 +6,5 @@ UNIT_ORT_SIM ?= verilator
 test_unit_ort:
 	python3 dv/unit/ort/run.py --sim $(UNIT_ORT_SIM) --num-tags 64 --build-dir $(BUILD_DIR)/unit_ort
 	python3 dv/unit/ort/run.py --sim $(UNIT_ORT_SIM) --num-tags 8 --build-dir $(BUILD_DIR)/unit_ort
+	python3 dv/unit/ort/run.py --sim $(UNIT_ORT_SIM) --num-tags 512 --build-dir $(BUILD_DIR)/unit_ort \
+	  --testcase test_short_random_events
