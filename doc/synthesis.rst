@@ -4,8 +4,8 @@ Synthesis and timing
 Both builds are synthesized at full size (512 tags, 512-bit data, 1,024
 destinations) for ASAP7 at the slow corner, with one 333 MHz clock on ``clk``.
 ``make synth`` runs it and leaves the netlists and reports in
-``build/synth/requester`` and ``build/synth/bridge``. The tool flow behind the
-target is described in ``tools/README.rst``.
+``build/synth/requester`` and ``build/synth/bridge``. The tools behind the
+target and the reports it writes are described in ``tools/README.rst``.
 
 Constraints
 -----------
@@ -62,12 +62,12 @@ with ``test_en`` on its scan enable.
 Results
 -------
 
-All figures come from ``make synth`` at the slow corner. gatesyn gives two
-slacks. The first times the netlist against its own estimate of the layout
-(wires, clock tree and port buffers), which is the figure that synthesis
-builds towards. The second, from ``report_checks``, takes ideal clocks and
-wires by fan-out before any repair, so it is the more pessimistic of the two.
-Neither replaces a timed layout.
+All figures come from ``make synth`` at the slow corner. Synthesis gives two
+slacks. The first times the netlist against an estimate of the layout (wires,
+clock tree and port buffers), which is the figure that synthesis builds
+towards. The second, from ``report_checks``, takes ideal clocks and wires by
+fan-out before any repair, so an undersized driver on a large net can make it
+the more pessimistic of the two. Neither replaces a timed layout.
 
 .. list-table::
    :header-rows: 1
@@ -76,23 +76,30 @@ Neither replaces a timed layout.
      - Cells
      - Registers
      - Area (um²)
+     - Clock gates
      - Slack by layout estimate (ps)
      - Worst slack by report_checks (ps)
      - Total negative slack (ps)
    * - requester
-     - 414,277
-     - 65,108
-     - 79,148
-     - +28
-     - -302
-     - -10,221
+     - 411,629
+     - 65,821
+     - 79,071
+     - 241
+     - +45
+     - +0.8
+     - 0
    * - bridge
-     - 530,503
-     - 91,121
-     - 100,413
-     - -502
-     - -514
-     - -521,269
+     - 526,521
+     - 92,908
+     - 100,757
+     - 293
+     - +23
+     - -40.4
+     - -1,217
+
+By the layout estimate the latest path of both builds is an APB read, from
+``apb_paddr`` or a register select flop to ``apb_prdata``. That path has only
+600 ps of logic between the port budgets.
 
 The requester build holds these macros.
 
@@ -134,83 +141,97 @@ The requester build holds these macros.
      - 4
 
 In the requester build the VC 0 receive queue only keeps the fields that the
-requester reads, so synthesis removes all but one tile of each bank. There
-are 226 clock gates in the requester build.
+requester reads, so synthesis removes all but one tile of each bank.
 
 The bridge build holds the same macros with both VC 0 receive banks in full
 (32 tiles of ``fakeregfile_32x46``), and adds the completer's context RAM
 (``u_completer.u_ctx``, two ``fakeregfile_128x64``) and its read data RAM
 (``u_completer.u_data``, eight ``fakeregfile_64x64``). In all it has 74
-``fakeregfile_128x64``, 81 ``fakeregfile_32x46``, 8 ``fakeregfile_64x64``, 4
-``fakeram_512x8`` and 226 clock gates.
+``fakeregfile_128x64``, 81 ``fakeregfile_32x46``, 8 ``fakeregfile_64x64`` and
+4 ``fakeram_512x8``.
 
-Failing paths
--------------
+Paths restructured for timing
+-----------------------------
 
-Every failing path starts at an input port, and each is a structure in the
-RTL, so it must be fixed there. The clock was not relaxed.
+These structures were changed in the RTL because they missed the clock at
+full size. Keep them in mind when editing the logic around them.
 
 .. list-table::
    :header-rows: 1
 
-   * - Build
-     - Start
+   * - Path
+     - RTL
+     - Change
+   * - AXI AR and AW address to the aperture check
+     - ``atl_ingress_pipe``, ``atl_ingress_wbuf``
+     - AR and AW are registered at the port, and the 65-bit subtract of
+       ``aperture_base`` is split at bit 32
+   * - ``m_axi_rid`` and ``m_axi_bid`` to the slot lookup and ``rready``
+     - ``atl_completer``
+     - R and B pass through two-entry register slices, so ready comes from a
+       flop and the lookup starts from the registered beat
+   * - Ready-ID search in the reorder buffer lists
+     - ``atl_rob_list``
+     - Two-level search with registered group flags
+   * - Inbound header address plus ``local_base`` to the completer's AR and AW
+       queues
+     - ``atl_completer`` (``local_address``)
+     - The 64-bit add is split at bit 32 and the upper half is picked by the
+       lower carry. It was a single carry chain at -148 ps.
+   * - Release events to the free list's pending set (``pending_q``)
+     - ``atl_ort_free``
+     - The write enable comes from the five release valids instead of an OR
+       over the 512 decoded bits. The path starts at ``rst_n``, which gates
+       ready signals upstream, and was at -152 ps.
+
+After these changes the completer's AR and AW queue entries are at +32 ps by
+``report_checks``. The free list's pending set is at +207 ps in the requester
+build and is not among the 500 worst endpoints of the bridge build (+163 ps
+and better). Note that the pending-set path had already met the layout
+estimate before its change, because the estimate starts port paths after the
+input buffer and the clock tree rather than at the full 1,200 ps.
+
+Remaining paths
+---------------
+
+Two path groups of the bridge build miss by ``report_checks``. Both meet the
+layout estimate, so they may well close after placement and repair, but they
+are structures that we should fix in the RTL before layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start
      - End
      - Slack (ps)
      - RTL
      - Suggested change
-   * - both
-     - ``s_axi_awaddr``
-     - ``u_ingress.u_wbuf.stage_offset``
-     - -302
-     - ``rtl/ingress/atl_ingress_wbuf.sv``, the 65-bit subtraction of
-       ``aperture_base`` as the AW is staged (about 33 cells deep, mostly a
-       carry chain)
-     - Stage the raw address and subtract on the read side, where the path
-       starts at a flop, or register AW at the port first
-   * - both
-     - ``s_axi_araddr``
-     - ``u_ingress.u_pipe.u_ar_queue.mem``
-     - -317 (bridge with the R channel cut)
-     - ``rtl/ingress/atl_ingress_pipe.sv``, the same subtraction on the AR
-       side before the AR queue
-     - As for AW
-   * - requester
-     - ``u_rob.g_list[1].u_list.cnt_bank``
-     - ``u_rob.g_list[1].u_list.rr_q``
-     - -149 (first run)
-     - ``rtl/rob/atl_rob_list.sv``, priority count to a 256-wide OR, a
-       256-entry round-robin search and ``pick_id + 1``
-     - Keep a registered non-zero flag per ID beside the count, and search in
-       two levels of 16 with the group ORs in flops
-   * - bridge
-     - ``m_axi_rid``
-     - ``m_axi_rready``
-     - -514
-     - ``rtl/completer/atl_completer.sv``, ``rready`` from the per-ID head
-       lookup of ``rid`` (256 to 1), then ``timed_out`` and ``has_chunk`` of
-       that slot (256 to 1) and the free-chunk search
-     - Put a register slice on the R channel so that ``rready`` comes from a
-       flop, and look up the slot from the registered beat
-   * - bridge
-     - ``m_axi_rid``
-     - ``u_completer.u_rd_done.mem``
-     - -314
-     - the same lookup feeding the read-done FIFO
-     - Fixed by the same register slice
+   * - ``rst_n``
+     - ``u_regs.log_overflow_q`` (31 endpoints)
+     - -40.4
+     - ``rtl/regs/atl_regs.sv``. ``rst_n`` gates ready signals upstream of
+       the table, whose log record and lost flags (``log_ort.valid``,
+       ``log_lost_ort``) arrive late. They are summed into ``log_drops`` and
+       added with saturation into ``log_overflow_q`` in the same cycle (37
+       cells).
+     - Register ``log_drops`` and add it one cycle later, which delays the
+       overflow count and its interrupt by one cycle
+   * - ``u_ort.u_free.init_count_q``
+     - ``u_timeout.expired_q`` (223 endpoints)
+     - -35.8
+     - ``rtl/ort/atl_ort_free.sv`` and ``rtl/timeout/atl_timeout.sv``. The
+       compare of ``init_count_q`` against 512 selects ``head_tag``, whose
+       bits drive 26 loads from one small inverter (642 ps alone). The path
+       then reaches the expired-map update through about 25 more cells,
+       among them a 4-bit carry chain.
+     - Keep ``init_active`` as a flop beside ``init_count_q``, and register
+       the tag-state inputs of the expired-map update in the timeout engine
+       if that is not enough
 
-The ten worst endpoints of each run are filled by the AW and R-channel paths,
-so the AR and ROB figures come from the first requester run and from the
-diagnostic bridge run below. The synthesis script now also writes the worst
-500 endpoints (``endpoints.rpt``) so that every path group shows in one run.
-
-The bridge path from ``m_axi_rid`` misses the clock by more than 15%. gatesyn
-then builds for the period it can reach (FLOW-042), which hides how far the
-other paths are from the clock. To see past it we ran the bridge once more
-with the R channel cut from timing. That run met the clock by the layout
-estimate (+6 ps), and its worst paths were the two ingress subtractions
-above (-317 ps by ``report_checks``). The cut was for diagnosis only and is
-not in ``syn/atl.sdc``.
+In the requester build the same expired-map update, started at
+``u_ingress.u_pipe.s3``, is the worst path by ``report_checks`` with +0.8 ps.
+No path of the reorder buffer is among the 500 worst endpoints of either
+build.
 
 What was run and what was not
 -----------------------------

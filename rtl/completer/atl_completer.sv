@@ -69,6 +69,19 @@ module atl_completer #(
     logic [8:0]           tag;
   } ctx_t;
 
+  // Local address with the add split at bit 32 and the upper half picked by the
+  // lower carry. One 64-bit carry chain from the inbound header misses the clock.
+  function automatic logic [AXI_ADDR_W-1:0] local_address(input logic [AXI_ADDR_W-1:0] base,
+                                                          input logic [63:0] offset);
+    logic [32:0] low;
+    logic [31:0] high;
+    logic [31:0] high_carry;
+    low = {1'b0, base[31:0]} + {1'b0, offset[31:0]};
+    high = base[63:32] + offset[63:32];
+    high_carry = base[63:32] + offset[63:32] + 32'd1;
+    return {low[32] ? high_carry : high, low[31:0]};
+  endfunction
+
   function automatic rsp_status_e status_of(logic [1:0] resp);
     rsp_status_e status;
     unique case (resp)
@@ -157,7 +170,7 @@ module atl_completer #(
 
   assign in_addr = '{
           id: inb.hdr.src[ID_W-1:0],
-          addr: cfg.local_base + inb.hdr.addr,
+          addr: local_address(cfg.local_base, inb.hdr.addr),
           len: inb.hdr.len,
           prot: inb.hdr.prot
       };

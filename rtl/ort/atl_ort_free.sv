@@ -86,7 +86,10 @@ module atl_ort_free #(
   assign push_tag         = TAG_W'(pick_group) * TAG_W'(GROUP_TAGS) + TAG_W'(pick_slot);
 
   assign pending_clear    = (push_valid && fifo_in_ready) ? (NUM_TAGS'(1) << push_tag) : '0;
-  assign pending_we       = (|pending_set) || push_valid;
+  // Enable from the release valids, not from the decoded set. Synthesis cannot
+  // see that a decoded tag is never zero and built a 512-input OR on the late
+  // release path.
+  assign pending_we       = (|release_valid) || push_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
