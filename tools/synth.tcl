@@ -54,3 +54,4 @@ report_checks -path_count 10 -format end > $out_dir/worst_ends.rpt
 report_checks -path_count 500 -format end > $out_dir/endpoints.rpt
 report_checks -path_count 10 > $out_dir/worst_paths.rpt
 report_memories > $out_dir/memories.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
