@@ -537,6 +537,7 @@ module atl_regs #(
   logic     [  LOG_PTR_W-1:0] health_slot;
   logic                       log_pop;
   logic     [            2:0] log_drops;
+  logic     [            2:0] log_drops_q;
   logic     [           31:0] log_overflow_q;
   logic                       log_change;
   logic     [LOG_COUNT_W-1:0] log_count_next;
@@ -577,13 +578,23 @@ module atl_regs #(
     end
   end
 
+  // Drops are counted a cycle late, because the table's lost flags arrive
+  // late in the cycle and the saturating add does not fit behind them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      log_drops_q <= '0;
+    end else if ((log_drops != '0) || (log_drops_q != '0)) begin
+      log_drops_q <= log_drops;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       log_overflow_q <= '0;
     end else if (cnt_clear) begin
-      log_overflow_q <= 32'(log_drops);
-    end else if (log_drops != '0) begin
-      log_overflow_q <= saturating_add(log_overflow_q, INC_W'(log_drops));
+      log_overflow_q <= 32'(log_drops_q);
+    end else if (log_drops_q != '0) begin
+      log_overflow_q <= saturating_add(log_overflow_q, INC_W'(log_drops_q));
     end
   end
 
@@ -607,7 +618,7 @@ module atl_regs #(
     int_set[INT_DEST_FAILED] = inc_seen_q[CNT_DEST_FAILED];
     int_set[INT_DRAIN_DONE] = inc_seen_q[CNT_DRAIN_DONE];
     int_set[INT_DRAIN_TIMEOUT] = inc_seen_q[CNT_DRAIN_TIMEOUT];
-    int_set[INT_LOG_OVERFLOW] = (log_drops != '0);
+    int_set[INT_LOG_OVERFLOW] = (log_drops_q != '0);
     int_set[INT_MALFORMED] = inc_seen_q[CNT_RSP_MALFORMED];
 
     int_clear = '0;
