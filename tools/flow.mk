@@ -37,3 +37,6 @@ define synth
 	@cat $(3)/results.rpt $(3)/worst_ends.rpt >> $(3)/summary.txt
 	@cat $(3)/results.rpt
 endef
+
+# Options that start MODULE from random values for the random-start runs
+random_init_poppy = --two-state=random:$(SEED) --two-state-module $(1)
