@@ -27,7 +27,7 @@ include $(ROOT)/tools/flow.mk
 # tools/flow.mk names. Coverage always runs on Verilator.
 SIM ?= $(DEFAULT_SIM)
 
-.PHONY: all lint test elab model clean
+.PHONY: all lint test elab model formal clean
 all: lint test elab
 
 # Lint
@@ -56,56 +56,80 @@ $(addprefix synth_,$(BUILDS)): synth_%:
 # cocotb tests
 #
 # A unit testbench lives in dv/unit/<unit>/ with a fragment unit.mk that
-# defines the target test_unit_<unit>. The top-level testbench in dv/tb/ has a
-# fragment tb.mk that adds its targets to TB_TESTS. Each target runs cocotb
-# through $(call cocotb_run,NAME,TOPLEVEL,FILELIST,TEST_MODULE,TEST_DIR,EXTRA),
-# where EXTRA holds simulator options such as -G parameters or -D defines that
-# both simulators take. However a target runs its tests, the summary reads
-# every cocotb results file (results*.xml) that the target wrote in the tree.
+# defines the target test_unit_<unit>. The top-level testbench in dv/tb/ has
+# fragments *.mk that add their targets to TB_TESTS. Each target runs cocotb
+# through $(call cocotb_run,NAME,TOPLEVEL,FILELIST,TEST_MODULE,TEST_DIRS,EXTRA,SHARED),
+# where EXTRA holds options that both simulators take (-f lists, -G parameters,
+# -D defines) and TEST_DIRS the Python folders of the test. Targets that give
+# the same SHARED name reuse one Verilator model, which takes minutes to build.
+# However a target runs its tests, the summary reads every cocotb results file
+# (results*.xml) that the target wrote under $(BUILD).
 COCOTB_LIB_DIR := $(shell cocotb-config --lib-dir 2>/dev/null)
 COCOTB_SHARE := $(shell cocotb-config --share 2>/dev/null)
 COCOTB_ENV = PYGPI_PYTHON_BIN="$(shell cocotb-config --python-bin)" \
   GPI_USERS="$(shell cocotb-config --libpython);$(shell cocotb-config --pygpi-entry-point)" \
-  COCOTB_RANDOM_SEED=$(SEED)
+  COCOTB_RANDOM_SEED=$(SEED) ATL_SEED=$(SEED)
 
+empty :=
+space := $(empty) $(empty)
 cocotb_results = $(BUILD)/cocotb/$(1)/results.xml
-cocotb_pythonpath = $(abspath $(1)):$(ROOT)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
+cocotb_pythonpath = $(subst $(space),:,$(abspath $(1))):$(ROOT)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
 
 VERILATOR_TEST_FLAGS := --vpi --public-flat-rw --prefix Vtop --timescale 1ns/1ps --assert \
   -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
-  -CFLAGS -O1 $(if $(ATL_COVERAGE),--coverage --coverage-max-width 1024)
+  -CFLAGS -O1 $(if $(ATL_COVERAGE),--coverage-line --coverage-user --output-split-cfuncs 1000)
 
-# Registers and RAM models start from random values, as silicon does
+# Registers and RAM models start from random values, as silicon does, so
+# every Verilator run is already a random-start run
+verilator_model = $(BUILD)/verilator/$(or $(2),$(1))
+
 define cocotb_verilator
-	@rm -f $(call cocotb_results,$(1)); mkdir -p $(BUILD)/verilator/$(1) $(dir $(call cocotb_results,$(1)))
-	verilator -cc --exe -Mdir $(BUILD)/verilator/$(1) --top-module $(2) -o $(2) $(VERILATOR_TEST_FLAGS) \
+	@rm -f $(call cocotb_results,$(1)); mkdir -p $(call verilator_model,$(1),$(7)) $(dir $(call cocotb_results,$(1)))
+	verilator -cc --exe -Mdir $(call verilator_model,$(1),$(7)) --top-module $(2) -o $(2) $(VERILATOR_TEST_FLAGS) \
 	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
 	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp -f $(3) $(6)
-	$(MAKE) --no-print-directory -s -C $(BUILD)/verilator/$(1) -f Vtop.mk -j$(JOBS) > /dev/null
-	cd $(BUILD)/verilator/$(1) && $(COCOTB_ENV) COCOTB_TOPLEVEL=$(2) COCOTB_TEST_MODULES=$(4) \
+	$(MAKE) --no-print-directory -s -C $(call verilator_model,$(1),$(7)) -f Vtop.mk -j$(JOBS) > /dev/null
+	cd $(call verilator_model,$(1),$(7)) && $(COCOTB_ENV) COCOTB_TOPLEVEL=$(2) COCOTB_TEST_MODULES=$(4) \
 	  COCOTB_RESULTS_FILE=$(call cocotb_results,$(1)) PYTHONPATH=$(call cocotb_pythonpath,$(5)) \
 	  ./$(2) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 	$(PYTHON) dv/test_summary.py --check $(call cocotb_results,$(1))
 endef
 
-cocotb_run = $(call cocotb_$(SIM),$(1),$(2),$(3),$(4),$(5),$(6))
+cocotb_run = $(call cocotb_$(SIM),$(1),$(2),$(3),$(4),$(5),$(6),$(7))
+
+# $(call random_init,MODULE) gives the options that start MODULE from random
+# values on the chosen simulator
+random_init = $(call random_init_$(SIM),$(1))
+random_init_verilator :=
+
+# Unit runners that build their own models put them under $(BUILD) too
+BUILD_DIR ?= $(BUILD)
 
 UNIT_TESTS := $(patsubst dv/unit/%/unit.mk,test_unit_%,$(wildcard dv/unit/*/unit.mk))
 -include $(wildcard dv/unit/*/unit.mk)
--include $(wildcard dv/tb/tb.mk)
-TB_TESTS ?= $(if $(wildcard dv/tb/tb.mk),test_top)
+TB_TESTS :=
+-include $(wildcard dv/tb/*.mk)
 TESTS := $(UNIT_TESTS) $(TB_TESTS)
 
-# Every test target runs even after a failure, and the summary decides
+# Every test target runs even after a failure, and the summary decides. A
+# target that runs past TEST_TIMEOUT seconds is stopped and counts as failed.
+TEST_TIMEOUT ?= 3600
+
 test:
 	@rm -rf $(RESULTS); mkdir -p $(RESULTS)
 	@for target in $(TESTS); do \
 	  echo "== $$target"; \
 	  mkdir -p $(RESULTS)/$$target; touch $(RESULTS)/$$target.start; sleep 1; \
-	  $(MAKE) --no-print-directory $$target || touch $(RESULTS)/$$target.failed; \
-	  $(PYTHON) dv/test_summary.py --collect $(RESULTS)/$$target.start $(RESULTS)/$$target $(sort $(ROOT) $(BUILD)); \
+	  timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $$target || touch $(RESULTS)/$$target.failed; \
+	  touch $(RESULTS)/$$target.end; \
+	  $(PYTHON) dv/test_summary.py --collect $(RESULTS)/$$target.start $(RESULTS)/$$target $(BUILD); \
 	done
 	@$(PYTHON) dv/test_summary.py $(RESULTS) $(TESTS)
+
+-include dv/coverage/coverage.mk
+
+# Formal proofs
+-include dv/formal/formal.mk
 
 # Protocol models (outside CI); dv/murphi/model.mk adds its targets to MODELS
 MODELS :=

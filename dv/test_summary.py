@@ -61,12 +61,22 @@ def known_failures():
     return set(re.findall(r"^   \* - ``([\w.]+)``", section, re.MULTILINE))
 
 
+def run_time(results, target):
+    """Seconds between the start and end stamps of one target, or None."""
+    start, end = results / f"{target}.start", results / f"{target}.end"
+    if not (start.exists() and end.exists()):
+        return None
+    return end.stat().st_mtime - start.stat().st_mtime
+
+
 def summarize(results, targets):
     passed = failed = known = 0
     listed = known_failures()
+    rows = []
     for target in targets:
         files = sorted((results / target).glob("*.xml"))
         target_failed = (results / f"{target}.failed").exists()
+        counts = [0, 0]
         counted_failure = False
         for path in files:
             try:
@@ -74,30 +84,48 @@ def summarize(results, targets):
             except ET.ParseError:
                 print(f"FAIL {target}: unreadable {path.name}")
                 failed += 1
+                counts[1] += 1
                 counted_failure = True
                 continue
             for name, ok in cases:
                 if ok:
                     passed += 1
+                    counts[0] += 1
                     if name in listed:
                         print(f"PASS {target}: {name} passes but is listed as failing")
                 elif name in listed:
                     print(f"KNOWN FAIL {target}: {name}")
                     known += 1
+                    counts[1] += 1
                     counted_failure = True
                 else:
                     print(f"FAIL {target}: {name}")
                     failed += 1
+                    counts[1] += 1
                     counted_failure = True
-        # A target that failed without a failing test (build error, crash,
-        # missing results) counts as one failure
-        if target_failed and not counted_failure:
+
+        # A target that failed without a failing test (build error, crash, an
+        # assertion that the simulator reports apart from cocotb) counts as one
+        # failure, and so does a target that left no results at all
+        if not counted_failure and (target_failed or not files):
+            reason = "target failed" if target_failed else "no results"
+            counts[1] += 1
             if target in listed:
-                print(f"KNOWN FAIL {target}: target failed")
+                print(f"KNOWN FAIL {target}: {reason}")
                 known += 1
             else:
-                print(f"FAIL {target}: target failed")
+                print(f"FAIL {target}: {reason}")
                 failed += 1
+        rows.append((target, counts, run_time(results, target)))
+
+    width = max((len(target) for target in targets), default=6)
+    total_time = 0.0
+    for target, (target_passed, target_failed), seconds in rows:
+        shown = "" if seconds is None else f"{seconds:8.0f} s"
+        total_time += seconds or 0.0
+        print(f"  {target:<{width}}  {target_passed:4d} passed  {target_failed:3d} failed {shown}")
+    if total_time:
+        print(f"  {'total':<{width}}  {total_time / 60:.1f} min")
     if passed + failed == 0:
         print("no tests ran")
         failed = 1

@@ -23,6 +23,10 @@ CLOCK_NS = 3
 SRC_NODE = 0x15
 WINDOW_SHIFT = 30
 
+# A stimulus loop waits for the AXI queues to drain, so a port that never
+# takes a request again would hang the test. Fail it after this many cycles.
+STALL_LIMIT = 100000
+
 
 def load_register_map(path=REPO / "sw" / "atl_regs.h"):
     names = {}
@@ -77,6 +81,7 @@ class AxiAgent:
         self.r_beats = 0
         self.last_accept_cycle = {}
         self.read_accept_cycles = []
+        self.stall_start = None
 
     def clear_sources(self):
         for source in (self.aw, self.w, self.ar):
@@ -124,9 +129,25 @@ class AxiAgent:
 
     # Monitor, sampled at the falling edge
 
+    def watch_stall(self, cycle):
+        dut = self.dut
+        waiting = False
+        for channel in ("ar", "aw", "w"):
+            if int(getattr(dut, f"s_axi_{channel}valid").value):
+                if int(getattr(dut, f"s_axi_{channel}ready").value):
+                    self.stall_start = None
+                    return
+                waiting = True
+        if not waiting or self.stall_start is None:
+            self.stall_start = cycle
+        elif cycle - self.stall_start == STALL_LIMIT:
+            self.env.fail(f"no AR, AW or W handshake for {STALL_LIMIT} cycles with VALID held "
+                          f"({self.ar.count()} AR, {self.aw.count()} AW and {self.w.count()} W queued)")
+
     def sample(self, cycle):
         dut = self.dut
         model = self.env.model
+        self.watch_stall(cycle)
 
         if int(dut.s_axi_arvalid.value) and int(dut.s_axi_arready.value):
             fields = (int(dut.s_axi_arid.value), int(dut.s_axi_araddr.value), int(dut.s_axi_arlen.value),
@@ -293,9 +314,15 @@ class Env:
         self.model.reset_counters()
         self.axi.reset_state()
         self.link.reset_state()
+        await self.release_reset()
+
+    async def release_reset(self):
+        # Release on the falling edge. A release at the rising edge lets an
+        # assertion disabled by rst_n see the new rst_n with values sampled in
+        # reset, and the next rising edge is the first one out of reset either way.
+        await FallingEdge(self.dut.clk)
         self.dut.rst_n.value = 1
         self.in_reset = False
-        await FallingEdge(self.dut.clk)
 
     async def wait_ready(self, limit=2000):
         for _ in range(limit):

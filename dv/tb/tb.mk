@@ -1,19 +1,27 @@
-# Top-level cocotb tests of the requester build
+# Top-level tests of the requester build
 
-TB_DIR ?= dv/tb
-TB_BUILD ?= build/tb
-TB_SEED ?= 1
-TB_PYTHON ?= python3
+TB_DIRS := dv/tb dv/model
 
-.PHONY: test_top test_top_random_init perf test_model
+# $(call tb_run,NAME,BUILD,TEST_MODULE,EXTRA) runs a test module on the top of
+# BUILD (requester or bridge) with its checkers bound. Every target of one
+# build shares a Verilator model.
+tb_run = $(call cocotb_run,$(1),$(TOP_$(2)),$(FLIST_$(2)),$(3),$(TB_DIRS),$(CHECKERS_$(2)) $(4),tb_$(2))
+
+.PHONY: test_model test_top test_top_random_init perf
 
 test_model:
-	cd dv/model && $(TB_PYTHON) -m pytest -q -p no:cacheprovider
+	@mkdir -p $(BUILD)/model
+	cd dv/model && $(PYTHON) -m pytest -q -p no:cacheprovider --junitxml=$(BUILD)/model/results_model.xml
 
-test_top: test_model
-	$(TB_PYTHON) $(TB_DIR)/run_top.py --build $(TB_BUILD) --module test_top --seed $(TB_SEED)
-	$(TB_PYTHON) $(TB_DIR)/run_top.py --build $(TB_BUILD) --module test_top --seed $(TB_SEED) \
-	  --random-init --testcase test_random_traffic
+test_top:
+	$(call tb_run,tb_top,requester,test_top)
+
+# The same random traffic with every register and RAM bit starting random
+test_top_random_init: COCOTB_ENV += COCOTB_TEST_FILTER=test_random_traffic
+test_top_random_init:
+	$(call tb_run,tb_top_random_init,requester,test_top,$(call random_init,$(TOP_requester)))
 
 perf:
-	$(TB_PYTHON) $(TB_DIR)/run_top.py --build $(TB_BUILD) --module test_perf --seed $(TB_SEED)
+	$(call tb_run,tb_perf,requester,test_perf)
+
+TB_TESTS += test_model test_top test_top_random_init

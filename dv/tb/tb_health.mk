@@ -1,26 +1,23 @@
 # Top-level tests of timeouts, quarantine, destination health and drains
 
-TB_DIR ?= dv/tb
-TB_SEED ?= 1
-TB_PYTHON ?= python3
-TB_HEALTH_BUILD ?= build/tb_health
-TB_HEALTH_RUN = $(TB_PYTHON) $(TB_DIR)/run_top.py --build $(TB_HEALTH_BUILD) --seed $(TB_SEED)
-
 .PHONY: test_timeout test_health test_review timeout_window fail_target
 
 test_timeout:
-	$(TB_HEALTH_RUN) --module test_timeout
+	$(call tb_run,tb_timeout,requester,test_timeout)
 
 test_health:
-	$(TB_HEALTH_RUN) --module test_health
+	$(call tb_run,tb_health,requester,test_health)
 
 test_review:
-	$(TB_HEALTH_RUN) --module test_review
+	$(call tb_run,tb_review,requester,test_review)
 
+# Measured targets, run on their own
+timeout_window: COCOTB_ENV += COCOTB_TEST_FILTER=test_timeout_window
 timeout_window:
-	$(TB_HEALTH_RUN) --module test_targets --testcase test_timeout_window
+	$(call tb_run,tb_timeout_window,requester,test_targets)
 
+fail_target: COCOTB_ENV += COCOTB_TEST_FILTER=test_fail_target
 fail_target:
-	$(TB_HEALTH_RUN) --module test_targets --testcase test_fail_target
+	$(call tb_run,tb_fail_target,requester,test_targets)
 
-TB_TESTS += test_timeout test_health test_review timeout_window fail_target
+TB_TESTS += test_timeout test_health test_review

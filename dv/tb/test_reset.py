@@ -106,6 +106,7 @@ async def release_with_first_cycle_access(env):
     dut.apb_penable.value = 0
     dut.apb_pwrite.value = 0
     dut.apb_paddr.value = env.regs["ID"]
+    await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     model.reset(env.cycle)
     model.reset_counters()
