@@ -109,10 +109,13 @@ async def local_timeout(dut, seed, local_epoch):
     for request in late:
         if request.answered_cycle is None:
             continue
+        # The interface specification's window: 32 to 33 local epochs plus one
+        # 256-cycle sweep, and 64 cycles to get the response onto the link
         waited = request.answered_cycle - request.arrival_cycle
-        if not period <= waited <= period + period // 4 + 64:
+        latest = period + period // 32 + 256 + 64
+        if not period <= waited <= latest:
             env.fail(f"local timeout of source {source:#x} tag {request.tag} answered {waited} cycles after "
-                     f"arrival, expected {period} to {period + period // 4}")
+                     f"arrival, expected {period} to {latest}")
     assert env.local.idle(), "local memory still holds late answers"
     await env.finish_bridge(local_counters={"CNT_CPL_LOCAL_TIMEOUT": len(late), "CNT_CPL_LATE_DROPPED": len(late)})
 

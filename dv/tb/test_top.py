@@ -151,8 +151,8 @@ async def test_credit_starvation(dut):
     env.link.starve = [False, False]
     await random_traffic(env, 100, list(range(8)), windows, rate=0.3)
 
-    # Slow credit return with one beat at a time
-    env.link.tx_depth = [4, 4]
+    # Slow credit return at the smallest depths the interface specification allows
+    env.link.tx_depth = [6, 4]
     await env.reset()
     await env.wait_ready()
     await env.program_map()
@@ -239,8 +239,7 @@ async def test_reset_mid_traffic(dut):
     env.model.reset_counters()
     # First cycle after reset: the map is invalid again, so this read completes with DECODE
     env.axi.read(2, 0x2000, 0)
-    dut.rst_n.value = 1
-    env.in_reset = False
+    await env.release_reset()
     await RisingEdge(dut.clk)
     identity = await env.read_reg("ID")
     assert identity == env.regs["ID_VALUE"], f"ID reads {identity:#x} in the first access after reset"
