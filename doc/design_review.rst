@@ -1,0 +1,144 @@
+Design review record
+====================
+
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second review of the plan added cases 1 to 6 at the end of the table, and the Murphi models added their own counterexamples (M and P rows). Every fault below was fixed in the plan or the design, except M5, which is a rule on the link layer and the remote node. A test that fails today is listed in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 30 29
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - R1
+     - A 256 B write whose W data comes late sits at the head of the request queue and every read behind it waits.
+     - high
+     - An AW waits in a staging queue until its W beats are buffered.
+     - ``test_top.test_write_data_withheld``, ``test_ingress.reads_stream_behind_withheld_write``
+   * - R2
+     - The matcher reads OUTSTANDING, the sweep quarantines the tag that cycle, and the claim a stage later is dropped, so the late response is lost.
+     - high
+     - The table judges every event in the cycle it applies it, and a same-generation response to a QUARANTINED tag is a late response.
+     - ``test_review.test_r2_late_response_after_abort``, ``test_timeout.test_response_meets_timeout``
+   * - R3
+     - A PENDING write is aborted while it waits for credit, then credit comes and it goes out anyway.
+     - high
+     - TX launches only on the table's grant in that cycle, and a grant beats a same-cycle abort, which then quarantines the tag.
+     - ``test_review.test_r3_timeout_while_waiting_for_credit``, ``test_timeout.test_fail_while_waiting_for_credit``
+   * - R4
+     - A response and a timeout reach one tag in one cycle, and the token completes twice.
+     - high
+     - Only a successful abort produces the error completion, the strike and the log record.
+     - ``test_review.test_r4_same_cycle_exactly_once``, formal proof ``make formal`` (exactly once)
+   * - R5
+     - One completion write port for matcher, aborts and local completions makes aborts finish after 1.25T.
+     - high
+     - Completion state in flops with a write port per source, and separate next-pointer RAMs for R and B.
+     - ``test_review.test_r5_window_with_full_rate_traffic``
+   * - R6
+     - With one abort lane and T = 16E, a walk of 384 aborts and 4-beat error reads push a timeout to about 1.32T.
+     - high
+     - Non-stalling sweep into an expired map, two emission lanes, priority return of aborted tokens, T = 32E.
+     - ``test_review.test_r6_window_with_walk_and_long_reads``, ``test_targets.test_timeout_window``
+   * - R7
+     - The single-ID return chain is about 3.0 ns in one cycle, and two cycles halve single-ID throughput.
+     - high
+     - Speculative pointer walk with done checked one stage later.
+     - ``test_perf.test_perf_one_id``, ``test_atl_rob.test_full_rate_one_id``, ``make synth``
+   * - R8
+     - Strike counters in a RAM lose strikes or delay them past 1.25T.
+     - high
+     - Strike counters in flops.
+     - ``test_health.test_strikes_suspect_then_failed``
+   * - R9
+     - One completer slot list per ID mixes reads and writes, and a B that overtakes an earlier read's R data is matched to the read.
+     - high
+     - A read list and a write list per ID.
+     - ``test_bridge.test_bridge_write_before_read``, ``test_atl_completer.test_writes_overtake_reads``
+   * - R10
+     - lp_req rises, then a remote request arrives and its response cannot be sent.
+     - high
+     - Any RX beat, busy completer slot or waiting TX message drops lp_req, and the handshake has four phases.
+     - ``test_power.test_power_entry_inbound``, ``test_power.test_power_exit``, ``test_atl_link.test_low_power_wake_every_cycle``
+   * - R11
+     - After a reset, a response from before it matches a new request on the same tag and generation.
+     - high
+     - Reset invalidates the session, link requests wait for a new one, and a different value is required.
+     - ``test_top.test_reset_mid_traffic``, ``test_reset.test_reset_mid_traffic``
+   * - R12
+     - After a reset the link layer keeps old credits and the RX queue overflows.
+     - high
+     - ``tl_ready``, low in reset, and full credit return on both sides when it rises.
+     - ``test_top.test_reset_with_credits``, ``test_atl_link.test_credit_init_and_reset``
+   * - R13
+     - The sweep judges a newly allocated entry by its previous owner's epoch.
+     - medium
+     - Same-cycle timer writes are forwarded to the sweep.
+     - ``test_review.test_r13_timer_write_meets_sweep``, ``test_atl_timeout.test_same_cycle_allocation``
+   * - R14
+     - A short-timeout request waits behind a same-ID request with a long timeout.
+     - medium
+     - The class comes from a table indexed by AXI ID.
+     - ``test_review.test_r14_class_per_id``
+   * - R15
+     - A destination returns to HEALTHY before its release walk ends, and the walk releases a new request's tag.
+     - medium
+     - The destination stays DRAINING until the release walk has finished.
+     - ``test_review.test_r15_drain_answer_then_new_requests``, ``test_atl_health.test_force_fail_and_drain``
+   * - R16
+     - Header-only requests and completer data share one link beat per cycle, so serving memory halves the read rate.
+     - medium
+     - A header lane beside the data lane.
+     - ``test_perf_bridge.test_perf_bridge_many_ids``
+   * - 1
+     - TX discards a PENDING request to a FAILED destination without completing it, and its ID hangs.
+     - high
+     - TX discards only ABORTED_UNSENT heads. A PENDING head to a FAILED destination is first aborted by the table with NOT_SENT.
+     - ``test_review.test_case1_pending_requests_of_failed_destination``, Murphi M1 and P1
+   * - 2
+     - An unsupported write longer than the write buffer blocks the write channel for good.
+     - high
+     - The AW is checked before staging, and an unsupported write's W beats are dropped unbuffered.
+     - ``test_top.test_local_completions`` (AWLEN 63)
+   * - 3
+     - A stale expired-map bit aborts the next request on the tag.
+     - high
+     - The maps are masked with the table's live and quarantined vectors every cycle.
+     - ``test_review.test_case3_marks_cleared_before_reuse``, ``test_atl_timeout.test_marks_cleared``, Murphi P2
+   * - 4
+     - A response from before one or two resets releases a quarantined tag or completes a new request.
+     - high
+     - The session is compared for QUARANTINED tags too, and a session value is reused only after every destination used under it has drained.
+     - ``test_review.test_case4_session_checked_in_quarantine``, Murphi M3 and M4
+   * - 5
+     - A request waiting for a tag passes its destination's failure and follows the drain marker.
+     - high
+     - Health is checked again at allocation.
+     - ``test_review.test_case5_health_rechecked_at_allocation``, Murphi M2
+   * - 6
+     - Answered reads ahead of an aborted read on its ID wait in the normal ready queue and push the error past 1.25T.
+     - medium
+     - Tokens ahead of an aborted token on its ID are returned with priority.
+     - ``test_review.test_case6_tokens_ahead_of_abort``, ``test_atl_rob.test_priority_ahead_of_abort``
+   * - M5
+     - A duplicate response held back past 16 allocations of its tag completes a new request.
+     - medium
+     - No generation width can catch it. The interface specification requires the link layer and the remote node never to deliver such a copy.
+     - Murphi model ``messages`` (assumed rule)
+   * - P3
+     - The R engine starts a token in the cycle the next one is appended behind it and follows a stale next pointer.
+     - high
+     - A same-cycle next-pointer write is forwarded to the RAM output register.
+     - ``test_atl_rob.test_p3_append_at_start_read``, ``test_atl_rob.test_p3_append_at_start_write``
+   * - P4
+     - The last token of an ID is returned in the cycle a new one is appended, and the new one is lost.
+     - high
+     - An append in the cycle of the last pop becomes the head.
+     - ``test_atl_rob.test_p4_append_at_last_take_read``, ``test_atl_rob.test_p4_append_at_last_take_write``
+   * - P5
+     - A token done behind the head is pushed by head-while-done and also taken by the walk, so it returns twice.
+     - high
+     - Head-while-done is skipped when the walk moved the head.
+     - ``test_atl_rob.test_p5_done_behind_head_read``, ``test_atl_rob.test_p5_done_behind_head_write``

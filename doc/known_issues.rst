@@ -1,0 +1,54 @@
+Known issues
+============
+
+This list holds every test that fails today, every target that is missed, every feature or sign-off step that is not done, and the weaknesses found by reviews, probes and reasoning. ``make test`` reports a test listed under Failing tests as a known failure instead of counting it as failed, so the list must be kept exact.
+
+Failing tests
+-------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Reason
+
+
+Missed targets and steps not run
+--------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - State and reason
+   * - Layout (``make pnr``)
+     - Not built. Placement and routing at the slow and fast corners, the routed-netlist equivalence check and the netlist simulation from X are release steps that have not been run. The figures in the synthesis results come from synthesis alone.
+   * - Timing by ideal clocks, bridge build
+     - ``make synth`` meets 3.0 ns by the layout estimate in both builds, but by ideal clocks the bridge build's path from the free-list init counter (``u_ort.u_free.init_count_q``) to the timeout engine's expired map misses by 35.8 ps. Most of it is one small inverter driving 26 loads, which layout repair is expected to size up. Keeping the init flag in its own flop would remove it, but that changes the state the formal proof's invariants describe, so it waits for a pass that updates both.
+   * - ``make coverage`` in CI
+     - Not in CI. The unit part alone took 30.5 minutes on a loaded 8-core machine, mostly compiling the coverage builds, and the top-level part longer still. It is run by hand, and its figures are in the coverage results.
+   * - Hold timing and the fast corner
+     - Not run. Synthesis times the slow corner only.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Description
+   * - Error log under bursts of timeouts
+     - The table keeps one pending log record, which waits for a cycle in which the matcher leaves the context RAM port idle. A second timeout in that time is counted in LOG_OVERFLOW but not recorded, so ten timeouts a few cycles apart can leave only four to seven records.
+   * - Free-tag count after a drain
+     - TAG_COUNT's free count lags the release of a large drain by a few hundred cycles while the release queue pushes tags into the free list.
+   * - Synthesis lint warnings on gated banks
+     - Synthesis lint treats ``atl_clock_gate`` as a black box and then warns (278 times) that registers on a gated clock read registers of the same edge. Both simulators model the latch-based gate and the unit tests compare every gated bank with a model cycle by cycle, but the warning is not silenced and no gate-level simulation has confirmed it.
+   * - Formal clock-gate model
+     - The formal proof of the table replaces ``atl_clock_gate`` by a plain wire, because the latch model did not finish in 15 minutes. A fault in a bank's gate enable would not be found by the proof, only by simulation.
+   * - Drain answers counted
+     - A drain answer that is dropped (wrong marker, timed-out drain) is not counted in any register.
+   * - Duplicate responses held very long
+     - A copy of a response that arrives after its tag was allocated 16 more times matches the new request. The interface specification forbids such a copy, and nothing in the block can detect it.
+   * - Link credit floor
+     - A write starts only when VC 0 holds one credit more than its beats, so the link layer must advertise at least 6 VC 0 credits.
