@@ -191,7 +191,58 @@ To hit a response and a timeout in the same cycle we do not need to see inside t
 
 ``make test_timeout``, ``make test_health`` and ``make test_review`` run the three modules, and ``make timeout_window`` and ``make fail_target`` the two targets. Results go to ``build/tb_health`` unless ``TB_HEALTH_BUILD`` says otherwise.
 
+Bridge build, power, reset and registers
+----------------------------------------
+
+A third set of tests runs on ``atl_bridge_top`` as well. ``dv/tb/atl_bridge_env.py`` extends the environment with four far requesters that send requests into the completer and check every answer, including the order of drain answers behind earlier responses, and with local memory on the AXI4 master. Local memory is cocotbext-axi's ``AxiRam`` or a hand-driven model that sets latency, returns SLVERR or DECERR, answers late, or returns B ahead of an earlier read's R data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``test_bridge_end_to_end``
+     - 800 inbound requests from four sources into local memory beside 600 requester-side requests, memory compared at the end
+     - completer, both builds' paths at once
+   * - ``test_bridge_write_before_read``
+     - local memory returns B ahead of an earlier read's R data on one ID
+     - R9
+   * - ``test_bridge_local_errors``
+     - SLVERR and DECERR from local memory come back as status 1 and 2
+     - completer error path
+   * - ``test_bridge_local_timeout``, ``test_bridge_local_timeout_short``
+     - status 3 inside the local timeout window at LOCAL_EPOCH_TICKS 105 and 16, late local answers dropped and counted
+     - completer local timeout
+   * - ``test_bridge_drain_marker``
+     - a drain marker is answered only after every earlier request of its source, and is not held by other sources
+     - drain answer order
+   * - ``test_bridge_inbound_full``
+     - more inbound requests than completer slots, VC 0 credit held back, every request answered
+     - completer back-pressure
+   * - ``test_perf_bridge_*`` (make ``perf_bridge``)
+     - the throughput target in the bridge build while the completer serves remote 64 B reads at full rate, and without inbound traffic for comparison
+     - throughput target, R16
+   * - ``test_power_idle_entry``
+     - lp_req after IDLE_CYCLES quiet cycles at three settings
+     - low power
+   * - ``test_power_entry_inbound``, ``test_power_entry_axi``, ``test_power_exit``
+     - an RX beat or an AXI request in every cycle of entry and exit, each answered, four-phase order kept, nothing sent while lp_req is high
+     - R10
+   * - ``test_power_link_leaves``, ``test_power_quarantine_holds``
+     - the link layer leaving on its own, and a quarantined tag keeping the block out of low power
+     - low power
+   * - ``test_reset_alone``, ``test_reset_mid_traffic``, ``test_reset_twice_quickly`` (both builds)
+     - no port takes a transfer or returns a credit in reset, full credit return when tl_ready rises, responses from before the reset dropped as stale, AR, AW and APB accesses in the first cycle after reset
+     - reset, R11, R12
+   * - ``test_regs_access``, ``test_regs_interrupts``, ``test_regs_log_overflow``
+     - every register's reset value and access type from the register header, write-one-to-clear interrupts and irq, the error log and its overflow count
+     - registers
+   * - ``test_idle_window`` (make ``idle_target``)
+     - toggle coverage of the table, timer and reorder storage over 50,000 idle cycles after traffic
+     - idle target
+
 Running
 -------
 
-``make test_top`` runs the model's unit tests, all of ``test_top`` and the random-initial-state run. ``make perf`` runs the throughput cases and prints one line per case, such as ``perf one_id: 99.10``, and fails below 95%. Results go to ``build/tb`` unless ``TB_BUILD`` says otherwise.
+``make test`` runs every unit test and every top-level functional test on the simulator named in ``tools/``, and ``SIM=verilator`` runs the same tests on Verilator. The model's own unit tests run as ``test_model``. The measurement targets run separately: ``make perf`` and ``make perf_bridge`` print one line per case, such as ``perf one_id: 100.00``, and fail below 95%, ``make timeout_window`` prints the earliest and latest completion per setting in units of T, ``make fail_target`` prints the worst completion time after the failure, and ``make idle_target`` prints the toggles seen in storage. Results go to ``build/`` unless ``BUILD`` says otherwise.
