@@ -48,6 +48,8 @@ def main():
     parser.add_argument("--no-checkers", action="store_true")
     parser.add_argument("--toggle", action="store_true", help="build with toggle coverage")
     parser.add_argument("--coverage-file", default=None)
+    parser.add_argument("--toggle-control", default=None,
+                        help="Verilator control file that limits toggle coverage")
     parser.add_argument("--env", nargs="*", default=[], help="NAME=VALUE pairs for the test")
     parser.add_argument("--no-build", action="store_true", help="run the simulator already built")
     parser.add_argument("--extra-source", nargs="*", default=[], help="sources missing from the file list")
@@ -70,6 +72,12 @@ def main():
         flavor += "_toggle"
         # The toggle build is several times larger, and unoptimized C++ builds it in a fraction of the time
         os.environ["MAKEFLAGS"] = "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0"
+        if args.toggle_control:
+            build_args += [str(Path(args.toggle_control).resolve())]
+            flavor += "_" + Path(args.toggle_control).stem
+            # A build limited to a few units is small enough to optimize the
+            # eval code, which long runs spend most of their time in
+            os.environ["MAKEFLAGS"] = "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1"
         if args.coverage_file:
             plusargs += [f"+verilator+coverage+file+{Path(args.coverage_file).resolve()}"]
 
