@@ -50,5 +50,9 @@ Weaknesses
      - A drain answer that is dropped (wrong marker, timed-out drain) is not counted in any register.
    * - Duplicate responses held very long
      - A copy of a response that arrives after its tag was allocated 16 more times matches the new request. The interface specification forbids such a copy, and nothing in the block can detect it.
+   * - Timer RAM write data while idle
+     - The timer RAM's write-data input is built from the current epoch and follows it while the block is idle. The RAM's write enable stays low, so its contents never change, but the wide input bus toggles with the epoch counters.
+   * - Idle target scope
+     - ``make idle_target`` measures the bridge build with one seed. Besides the timebase and epoch counters it excludes seven named nets that hold no state (the R and B ready inputs of the reorder buffer, which follow the testbench, and three combinational timer nets).
    * - Link credit floor
      - A write starts only when VC 0 holds one credit more than its beats, so the link layer must advertise at least 6 VC 0 credits.
