@@ -81,21 +81,21 @@ the more pessimistic of the two. Neither replaces a timed layout.
      - Worst slack by report_checks (ps)
      - Total negative slack (ps)
    * - requester
-     - 411,629
-     - 65,821
-     - 79,071
+     - 410,945
+     - 65,824
+     - 78,977
      - 241
      - +45
-     - +0.8
-     - 0
+     - -161.6
+     - -22,332
    * - bridge
-     - 526,521
-     - 92,908
-     - 100,757
+     - 526,567
+     - 92,911
+     - 100,849
      - 293
      - +23
-     - -40.4
-     - -1,217
+     - -197.7
+     - -34,787
 
 By the layout estimate the latest path of both builds is an APB read, from
 ``apb_paddr`` or a register select flop to ``apb_prdata``. That path has only
@@ -194,9 +194,7 @@ input buffer and the clock tree rather than at the full 1,200 ps.
 Remaining paths
 ---------------
 
-Two path groups of the bridge build miss by ``report_checks``. Both meet the
-layout estimate, so they may well close after placement and repair, but they
-are structures that we should fix in the RTL before layout.
+Both builds meet the clock by the layout estimate. By ``report_checks`` three path groups still miss. They may close after placement and repair, but they are structures that we should fix in the RTL before layout. The register block's log-drop count, which missed by 40.4 ps in an earlier run, now counts a cycle late and is no longer among them.
 
 .. list-table::
    :header-rows: 1
@@ -206,32 +204,23 @@ are structures that we should fix in the RTL before layout.
      - Slack (ps)
      - RTL
      - Suggested change
+   * - ``u_ingress.u_pipe.s3`` (requester), ``u_ort.u_free.init_count_q`` (bridge, earlier run)
+     - ``u_timeout.expired_q``
+     - -161.6
+     - ``rtl/timeout/atl_timeout.sv``. An allocation reaches the expired-map update in the same cycle through the table's live vector and the forwarding of the timer write.
+     - Register the tag-state inputs of the expired-map update, and keep the free list's init flag in a flop of its own
    * - ``rst_n``
-     - ``u_regs.log_overflow_q`` (31 endpoints)
-     - -40.4
-     - ``rtl/regs/atl_regs.sv``. ``rst_n`` gates ready signals upstream of
-       the table, whose log record and lost flags (``log_ort.valid``,
-       ``log_lost_ort``) arrive late. They are summed into ``log_drops`` and
-       added with saturation into ``log_overflow_q`` in the same cycle (37
-       cells).
-     - Register ``log_drops`` and add it one cycle later, which delays the
-       overflow count and its interrupt by one cycle
-   * - ``u_ort.u_free.init_count_q``
-     - ``u_timeout.expired_q`` (223 endpoints)
-     - -35.8
-     - ``rtl/ort/atl_ort_free.sv`` and ``rtl/timeout/atl_timeout.sv``. The
-       compare of ``init_count_q`` against 512 selects ``head_tag``, whose
-       bits drive 26 loads from one small inverter (642 ps alone). The path
-       then reaches the expired-map update through about 25 more cells,
-       among them a 4-bit carry chain.
-     - Keep ``init_active`` as a flop beside ``init_count_q``, and register
-       the tag-state inputs of the expired-map update in the timeout engine
-       if that is not enough
+     - ``u_ingress.u_wbuf.u_data`` macro read-hold row (bridge)
+     - -197.7
+     - ``rtl/ingress/atl_ingress_wbuf.sv`` and ``rtl/common/atl_ram_1r1w.sv``. ``rst_n`` gates WREADY, and the W handshake then reaches the write-data buffer's read enable and its hold row within the cycle.
+     - Take the buffer's read decision from registered state only
+   * - ``rst_n``
+     - ``u_ort.u_free.pending_q`` (bridge)
+     - -118.6
+     - ``rtl/ort/atl_ort_free.sv``. ``rst_n`` gates ready signals upstream, and release events reach the pending set in the same cycle.
+     - Register the release events before the pending set
 
-In the requester build the same expired-map update, started at
-``u_ingress.u_pipe.s3``, is the worst path by ``report_checks`` with +0.8 ps.
-No path of the reorder buffer is among the 500 worst endpoints of either
-build.
+``rst_n`` has the full 1,200 ps input budget in the constraints, as any other input, although in the SoC it comes from a reset synchronizer flop. Two of the three groups start there.
 
 What was run and what was not
 -----------------------------
