@@ -490,3 +490,22 @@ async def test_reset_mid_drain(dut):
     assert await bench.read(12) == (HEALTHY, 0, 0)
     assert await bench.read(13) == (HEALTHY, 0, 0)
     assert await bench.read(14) == (SUSPECT, 1, 0)
+
+
+@cocotb.test()
+async def test_unknown_command(dut):
+    """Command kind 3 is no command: refused on every state and changes nothing."""
+    bench = Bench(dut)
+    await bench.start()
+    healthy, failed = 17, 18
+    assert await bench.command(FORCE_FAIL, failed)
+    await bench.run(4)
+    walks = len(bench.walk_requests)
+    logs = len(bench.logs)
+
+    for dest, state in ((healthy, HEALTHY), (failed, FAILED)):
+        assert not await bench.command(3, dest), f"kind 3 accepted on dest {dest}"
+        await expect(bench, dest, state, strikes=0)
+    assert len(bench.walk_requests) == walks
+    assert len(bench.logs) == logs
+    assert int(dut.drains_busy.value) == 0
