@@ -25,7 +25,7 @@ A coverage point is counted once per source position, so instances and parameter
 Results
 -------
 
-The figures below come from ``make coverage`` on the unit tests, with the exclusions applied. The top-level run (``test_top``, both of its builds) had not finished when they were taken, so the register block and the tops have no figure yet, and the lines of the other units will only go up once it is merged in.
+The figures below come from one run of ``make coverage`` over every unit and top-level test of ``make test``, with the exclusions applied. The run took 37 minutes on a loaded 8-core machine, most of it compiling the coverage builds, which is why it is not part of CI.
 
 .. list-table::
    :header-rows: 1
@@ -34,26 +34,29 @@ The figures below come from ``make coverage`` on the unit tests, with the exclus
      - Lines
      - Branches
    * - common
-     - 103 of 106 (97.2%)
-     - 59 of 60 (98.3%)
+     - 106 of 109 (97.2%)
+     - 60 of 62 (96.8%)
    * - completer
-     - 257 of 261 (98.5%)
+     - 265 of 269 (98.5%)
      - 99 of 102 (97.1%)
    * - health
-     - 195 of 196 (99.5%)
+     - 196 of 196 (100%)
      - 73 of 76 (96.1%)
    * - ingress
      - 276 of 276 (100%)
-     - 112 of 112 (100%)
+     - 114 of 114 (100%)
    * - link
      - 164 of 167 (98.2%)
      - 116 of 118 (98.3%)
    * - ort
      - 122 of 123 (99.2%)
      - 70 of 72 (97.2%)
+   * - regs
+     - 306 of 306 (100%)
+     - 67 of 70 (95.7%)
    * - rob
-     - 351 of 351 (100%)
-     - 151 of 152 (99.3%)
+     - 369 of 369 (100%)
+     - 163 of 164 (99.4%)
    * - rsp_match
      - 98 of 98 (100%)
      - 32 of 32 (100%)
@@ -61,10 +64,10 @@ The figures below come from ``make coverage`` on the unit tests, with the exclus
      - 153 of 153 (100%)
      - 68 of 70 (97.1%)
    * - Total
-     - 99.3%
-     - 98.2%
+     - 99.5%
+     - 98.0%
 
-All nine cover properties were hit, the fewest being ``c_head_abort`` in the ingress checker (2 hits) and ``c_walk_done`` in the timeout checker (13).
+All nine cover properties were hit, the fewest being ``c_head_abort`` in the ingress checker (31 hits) and ``c_walk_done`` in the timeout checker (43).
 
 Exclusions
 ----------

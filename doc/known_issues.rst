@@ -25,8 +25,8 @@ Missed targets and steps not run
      - Not built. Placement and routing at the slow and fast corners, the routed-netlist equivalence check and the netlist simulation from X are release steps that have not been run. The figures in the synthesis results come from synthesis alone.
    * - Timing by ideal clocks
      - ``make synth`` meets 3.0 ns in both builds by the layout estimate (+45 ps requester, +23 ps bridge), but by ideal clocks before repair the requester misses by 161.6 ps (an allocation through the table's live vector into the timeout engine's expired map) and the bridge by 197.7 ps (``rst_n`` through WREADY into the write-data buffer's read-hold row). The paths and the RTL changes that would remove them are in the synthesis results. After two rounds of fixes these remain, and layout has not been run to show whether repair closes them.
-   * - ``make coverage``
-     - Not in CI, and not finished over the top-level tests. The unit part alone took 30.5 minutes on a loaded 8-core machine, mostly compiling the coverage builds, and the run over the top-level tests did not finish, so the register block and the two tops have no coverage figure yet. The unit figures are in the coverage results.
+   * - ``make coverage`` in CI
+     - Not in CI. One run over every unit and top-level test took 37 minutes on a loaded 8-core machine, most of it compiling the coverage builds, so it is run by hand. Its last run gave 99.5% of lines and 98.0% of branches.
    * - Hold timing and the fast corner
      - Not run. Synthesis times the slow corner only.
 
