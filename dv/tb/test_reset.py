@@ -3,7 +3,7 @@
 import os
 
 import cocotb
-from cocotb.triggers import FallingEdge, RisingEdge
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 from atl_bridge_env import BridgeEnv
 from atl_defs import RX_DEPTH
@@ -245,3 +245,76 @@ async def test_reset_twice_quickly(dut):
         await env.write_reg("LOCAL_BASE_HI", 2)
     await traffic(env, 200, [0, 1, 2, 3])
     await env.finish_bridge()
+
+
+@cocotb.test()
+async def test_reset_write_first_cycle(dut):
+    """AR, AW and W held valid through reset are taken on the first edge that samples rst_n high."""
+    env = BridgeEnv(dut, seed=SEED + 303, memory="hand")
+    await env.bring_up(session=4, windows=2)
+    await traffic(env, 40, [0, 1])
+    await env.wait_quiet()
+
+    dut.rst_n.value = 0
+    env.axi.clear_sources()
+    await RisingEdge(dut.clk)
+    env.in_reset = True
+    drive_requests_in_reset(dut, True)
+    dut.apb_psel.value = 0
+    dut.apb_penable.value = 0
+    dut.s_axi_wdata.value = env.rng.getrandbits(512)
+    await env.cycles(6)
+
+    # Release with the valids still high; the environment checked every ready low until now
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    env.model.reset(env.cycle)
+    env.model.reset_counters()
+    env.model.cfg = Config(aperture_base=0, window_shift=WINDOW_SHIFT, src_node=SRC_NODE)
+    env.model.address_map = {}
+    env.model.class_of_id = [0] * len(env.model.class_of_id)
+    env.axi.reset_state()
+    env.link.reset_state()
+    env.far.reset()
+    if env.master is not None:
+        env.master.reset()
+    env.power.reset()
+    await ReadOnly()
+    ready = {channel: int(getattr(dut, f"s_axi_{channel}ready").value) for channel in ("ar", "aw", "w")}
+    env.axi.sample(env.cycle)
+    env.in_reset = False
+    await RisingEdge(dut.clk)
+
+    # Whatever was not taken on that edge stays valid until it is
+    waiting = [channel for channel, taken in ready.items() if not taken]
+    for channel in ready:
+        if ready[channel]:
+            getattr(dut, f"s_axi_{channel}valid").value = 0
+    late = {}
+    for wait in range(1, 200):
+        if not waiting:
+            break
+        await FallingEdge(dut.clk)
+        taken = [channel for channel in waiting if int(getattr(dut, f"s_axi_{channel}ready").value)]
+        await RisingEdge(dut.clk)
+        for channel in taken:
+            getattr(dut, f"s_axi_{channel}valid").value = 0
+            waiting.remove(channel)
+            late[channel] = wait
+    dut.s_axi_wlast.value = 0
+    env.log.info("first edge out of reset took %s, later %s", [c for c, t in ready.items() if t], late)
+    assert not waiting, f"never accepted after reset: {waiting}"
+
+    # Both complete with DECODE, then the block works normally
+    await env.wait_quiet()
+    await env.wait_ready()
+    await env.set_session(11)
+    for window in range(2):
+        await env.set_map(window, True, window_dest(window))
+    if env.bridge:
+        await env.write_reg("LOCAL_BASE_HI", 2)
+    await traffic(env, 60, [0, 1])
+    await env.finish_bridge()
+    assert all(ready.values()), (f"not accepted on the first edge out of reset: "
+                                 f"{[channel.upper() for channel, taken in ready.items() if not taken]}, "
+                                 f"taken {late} cycles later")
