@@ -1,0 +1,312 @@
+"""Error log under a burst of timeouts, and drain answers that are dropped."""
+
+import os
+
+import cocotb
+
+from atl_defs import DestState, ErrCode
+from atl_env import window_dest
+from atl_fault_env import FaultEnv
+from atl_link_model import Message
+from atl_remote_node import Behavior
+
+SEED = int(os.environ.get("ATL_SEED", "1"))
+
+LOG_DEPTH = 8
+BURST_EPOCH_TICKS = 420
+SWEEP_PASS = 64
+BURST_IDS = list(range(10, 20))
+SILENT_WINDOWS = (5, 9)
+BUSY_WINDOWS = (0, 1, 2, 3)
+BUSY_IDS = list(range(64, 96))
+DROPPED_NOTE = "dropped drain answer"
+
+
+def burst_address(index):
+    window = SILENT_WINDOWS[index % len(SILENT_WINDOWS)]
+    return (window << 30) + 0x1000 * index + 0x40 * (index % 8)
+
+
+async def timeout_burst(env, kinds):
+    """Ten requests, one per ID, to silent destinations while reads stream to the others.
+
+    The burst goes out back to back, so every request is allocated within a
+    few cycles. With a long class 0 epoch they nearly always share it, fall
+    due in the same sweep pass and abort one per cycle on each lane, while
+    the stream keeps a response beat on VC 1 in nearly every cycle.
+    """
+    await env.bring_up(windows=10)
+    await env.set_thresholds(15, 15)
+    await env.set_timeouts(1, [BURST_EPOCH_TICKS, 105, 105, 105])
+    await env.write_reg("INT_ENABLE", env.reg("INT_ALL"))
+    for window in SILENT_WINDOWS:
+        env.remote.behavior[window_dest(window)] = Behavior(silent=True)
+    for window in BUSY_WINDOWS:
+        env.remote.behavior[window_dest(window)] = Behavior(latency=(30, 60))
+
+    first = env.model.serial
+    for index, kind in enumerate(kinds):
+        if kind == "W":
+            env.axi.write(BURST_IDS[index], burst_address(index), 0)
+        else:
+            env.axi.read(BURST_IDS[index], burst_address(index), 0)
+    issued = env.cycle
+    await env.wait_for(lambda: env.model.serial - first == len(kinds), 200)
+    accepted = [request for queue in env.model.order.values() for request in queue if request.serial > first]
+    span = max(request.accept_cycle for request in accepted) - min(request.accept_cycle for request in accepted)
+    env.log.info("burst of %d accepted within %d cycles", len(kinds), span)
+
+    # Responses flow on VC 1 from shortly before the first abort until the last
+    timeout = env.model.cfg.timeout_cycles(0)
+    await env.until(issued + timeout - 200)
+    burst_done = {"value": False}
+    streaming = cocotb.start_soon(env.stream(BUSY_IDS, list(BUSY_WINDOWS), lambda: burst_done["value"],
+                                             write_share=0.1))
+    responses_before = env.link.rx_beats[1]
+    stream_start = env.cycle
+    await env.wait_for(lambda: all(request.completed for request in accepted), 2 * timeout)
+    burst_done["value"] = True
+    await streaming
+    rate = (env.link.rx_beats[1] - responses_before) / max(1, env.cycle - stream_start)
+    env.log.info("VC 1 beats per cycle while the burst timed out: %.2f", rate)
+    await env.wait_quiet()
+
+    requests = sorted(accepted, key=lambda request: request.serial)
+    ends = [request.complete_cycle for request in requests]
+    env.log.info("burst completed over %d cycles: %s", max(ends) - min(ends),
+                 ", ".join(f"tag {request.tag} {request.accept_cycle}->{request.complete_cycle}" for request in requests))
+    env.expect(max(ends) - min(ends) <= SWEEP_PASS + len(requests),
+               f"the burst spread over {max(ends) - min(ends)} cycles, so it crossed an epoch boundary")
+    for request in requests:
+        wanted = ErrCode.WRITE_UNKNOWN if request.write else ErrCode.READ_TIMEOUT
+        env.expect(request.code == wanted,
+                   f"request id {request.axi_id} completed {ErrCode(request.code).name}, expected {wanted.name}")
+    env.expect(rate >= 0.8, f"only {rate:.2f} response beats per cycle while the burst timed out")
+    return requests
+
+
+def check_records(env, records, requests):
+    """The log holds the oldest records in order of abort.
+
+    The specification does not order aborts that fall due together, so the
+    order comes from the completions. With every request alone on its ID and
+    R and B always ready, each error completes in the order of its abort on
+    its own channel. R and B may return in either order, so the records must
+    be a merge of the oldest reads in R order and the oldest writes in B order.
+    """
+    lanes = {
+        write: sorted([request for request in requests if request.write == write],
+                      key=lambda request: request.complete_cycle)
+        for write in (False, True)
+    }
+    taken = {False: 0, True: 0}
+    for position, record in enumerate(records):
+        match = None
+        for write in (False, True):
+            if taken[write] < len(lanes[write]):
+                request = lanes[write][taken[write]]
+                if record["tag"] == request.tag and record["gen"] == request.gen:
+                    match = request
+        if match is None:
+            heads = [lanes[write][taken[write]] for write in (False, True) if taken[write] < len(lanes[write])]
+            env.expect(False, f"record {position} is tag {record['tag']} gen {record['gen']}, expected one of "
+                              + ", ".join(f"tag {request.tag} gen {request.gen}" for request in heads))
+            return
+        taken[match.write] += 1
+        code = ErrCode.WRITE_UNKNOWN if match.write else ErrCode.READ_TIMEOUT
+        env.expect(record["code"] == code,
+                   f"record {position} (tag {match.tag}) has code {record['code']}, expected {int(code)}")
+        env.expect(record["dest"] == match.dest,
+                   f"record {position} (tag {match.tag}) has destination {record['dest']:#x}, expected {match.dest:#x}")
+        env.expect(record["addr"] == match.addr,
+                   f"record {position} (tag {match.tag}) has address {record['addr']:#x}, expected {match.addr:#x}")
+        env.expect(record["id"] == match.axi_id,
+                   f"record {position} (tag {match.tag}) has ID {record['id']}, expected {match.axi_id}")
+
+
+async def check_burst_log(env, requests):
+    await env.cycles(20)
+    count = (await env.read_reg("LOG_STATUS")) & env.reg("LOG_STATUS_COUNT_MASK")
+    overflow = await env.read_reg("LOG_OVERFLOW")
+    expected_overflow = len(requests) - LOG_DEPTH
+    env.expect(count == LOG_DEPTH, f"LOG_STATUS {count} after {len(requests)} timeouts, expected {LOG_DEPTH}")
+    env.expect(overflow == expected_overflow, f"LOG_OVERFLOW {overflow}, expected {expected_overflow}")
+    status = await env.int_status()
+    env.expect(status & env.reg("INT_LOG_OVERFLOW"), f"INT_STATUS {status:#x} without LOG_OVERFLOW")
+    env.expect(status & env.reg("INT_LOG_NOT_EMPTY"), f"INT_STATUS {status:#x} without LOG_NOT_EMPTY")
+
+    records = await env.read_log()
+    check_records(env, records, requests)
+
+    # Empty log reads zero and a pop changes nothing
+    await env.write_reg("LOG_POP", 1)
+    for name in ("LOG_STATUS", "LOG_INFO", "LOG_DEST", "LOG_ADDR_LO", "LOG_ADDR_HI"):
+        value = await env.read_reg(name)
+        env.expect(value == 0, f"{name} reads {value:#x} with the log empty")
+    status = await env.int_status()
+    env.expect(not status & env.reg("INT_LOG_NOT_EMPTY"), f"INT_STATUS {status:#x} keeps LOG_NOT_EMPTY")
+    after = await env.read_reg("LOG_OVERFLOW")
+    env.expect(after == overflow, f"LOG_OVERFLOW went from {overflow} to {after} over the pops")
+
+
+async def release_burst(env):
+    for window in SILENT_WINDOWS:
+        env.remote.release_held(window_dest(window), env.cycle + 4, spacing=2)
+    await env.cycles(100)
+    await env.finish(check_counters=False)
+
+
+@cocotb.test()
+async def test_log_burst_reads(dut):
+    """Ten reads time out on consecutive cycles; the log keeps the eight oldest and counts two drops."""
+    env = FaultEnv(dut, seed=SEED + 400)
+    requests = await timeout_burst(env, "R" * 10)
+    await check_burst_log(env, requests)
+    await release_burst(env)
+    env.check_findings()
+
+
+@cocotb.test()
+async def test_log_burst_mixed(dut):
+    """Reads and writes time out together, so both abort lanes write records in the same cycles."""
+    env = FaultEnv(dut, seed=SEED + 401)
+    requests = await timeout_burst(env, "RW" * 5)
+    await check_burst_log(env, requests)
+    await release_burst(env)
+    env.check_findings()
+
+
+class DrainEnv(FaultEnv):
+    """Keeps answers that the block must drop away from the model's drain state."""
+
+    def on_link_receive(self, message, cycle):
+        if message.note == DROPPED_NOTE:
+            return
+        super().on_link_receive(message, cycle)
+
+
+async def quarantine_on(env, window, count=6):
+    dest = window_dest(window)
+    env.remote.behavior[dest] = Behavior(silent=True)
+    for index in range(count):
+        env.axi.read(30 + index, (window << 30) + 0x1000 * index, 0)
+    await env.wait_for(lambda: len(env.remote.held.get(dest, [])) == count, 1000)
+    await env.force_fail(dest)
+    await env.wait_for(env.quiet, 2000)
+    await env.wait_walk(dest)
+    _, held = await env.tag_count()
+    env.expect(held >= count, f"{held} tags quarantined after failing {dest:#x} with {count} outstanding")
+    return dest
+
+
+async def held_marker(env, dest, limit=2000):
+    await env.wait_for(lambda: env.remote.held_answers.get(dest), limit)
+    answers = env.remote.held_answers.get(dest)
+    if not env.expect(bool(answers), f"no drain marker reached {dest:#x}"):
+        return None
+    return answers[0]
+
+
+async def dropped_count(env):
+    return await env.read_reg("CNT_DRAIN_DROPPED")
+
+
+@cocotb.test()
+async def test_drain_answer_dropped_count(dut):
+    """A drain answer with no matching drain, and one after its drain timed out, are counted; a correct one is not."""
+    env = DrainEnv(dut, seed=SEED + 402)
+    env.expect(env.regs.get("CNT_DRAIN_DROPPED") == 0x14C,
+               f"CNT_DRAIN_DROPPED is {env.regs.get('CNT_DRAIN_DROPPED')} in the register header, expected 0x14C")
+    if "CNT_DRAIN_DROPPED" not in env.regs:
+        env.check_findings()
+    await env.bring_up(windows=4)
+    await env.set_thresholds(15, 15)
+    env.expect(await dropped_count(env) == 0, "CNT_DRAIN_DROPPED not 0 after reset")
+
+    # An answer whose marker matches no drain in flight
+    dest = await quarantine_on(env, 1)
+    _, held_before = await env.tag_count()
+    env.remote.marker_latency[dest] = None
+    env.expect(await env.start_drain(dest), "START_DRAIN refused")
+    answer = await held_marker(env, dest)
+    if answer is None:
+        env.check_findings()
+    wrong = answer.header.with_fields(marker=(answer.header.marker + 1) % 4)
+    env.remote.inject(Message(wrong, [(0, 0)], 1, note=DROPPED_NOTE), env.cycle + 2)
+    await env.cycles(60)
+    env.expect(await dropped_count(env) == 1, "answer with a wrong marker number not counted")
+    state, _, _ = await env.dest_status(dest)
+    env.expect(state == DestState.DRAINING, f"{state.name} after an answer with a wrong marker number")
+    _, held = await env.tag_count()
+    env.expect(held == held_before, f"{held} quarantined after a wrong answer, {held_before} before")
+
+    # The right answer finishes the drain and is not counted
+    env.remote.release_answers(dest, env.cycle + 2)
+    await env.wait_drained(dest)
+    env.expect(await env.settle_tags() is not None, "tags not all free after the drain")
+    env.expect(await env.counter("CNT_DRAIN_DONE") == 1, "CNT_DRAIN_DONE after the answered drain")
+    env.expect(await dropped_count(env) == 1, "the correct drain answer was counted as dropped")
+
+    # An answer that comes after its drain timed out
+    await env.write_reg("DRAIN_TIMEOUT", 600)
+    dest = await quarantine_on(env, 2)
+    _, held_before = await env.tag_count()
+    env.remote.marker_latency[dest] = None
+    env.expect(await env.start_drain(dest), "second START_DRAIN refused")
+    answer = await held_marker(env, dest)
+    seen = await env.wait_state(dest, DestState.FAILED, 3000)
+    env.model.set_dest_state(dest, DestState.FAILED, env.cycle)
+    env.expect(seen is not None, "drain never timed out")
+    env.expect(await env.counter("CNT_DRAIN_TIMEOUT") == 1, "CNT_DRAIN_TIMEOUT after the timeout")
+    if answer is not None:
+        env.remote.held_answers.pop(dest, None)
+        answer.note = DROPPED_NOTE
+        env.remote.inject(answer, env.cycle + 2)
+    await env.cycles(60)
+    env.expect(await dropped_count(env) == 2, "answer to a timed-out drain not counted")
+    state, _, _ = await env.dest_status(dest)
+    env.expect(state == DestState.FAILED, f"{state.name} after the answer to a timed-out drain")
+    _, held = await env.tag_count()
+    env.expect(held == held_before, f"{held} quarantined after a late drain answer, {held_before} before")
+
+    # CNT_CLEAR clears it
+    await env.write_reg("CNT_CLEAR", 1)
+    env.expect(await dropped_count(env) == 0, "CNT_DRAIN_DROPPED not cleared by CNT_CLEAR")
+
+    # A drain that is answered in time leaves the count at zero
+    env.remote.marker_latency[dest] = 20
+    env.expect(await env.start_drain(dest), "third START_DRAIN refused")
+    await env.wait_drained(dest)
+    env.expect(await env.settle_tags() is not None, "tags not all free after the last drain")
+    env.expect(await dropped_count(env) == 0, "an answered drain was counted as dropped")
+    await env.finish(check_counters=False)
+    env.check_findings()
+
+
+@cocotb.test()
+async def test_drain_answer_wrong_source_or_session(dut):
+    """Answers from another node or with another session are dropped and leave the drain waiting."""
+    env = DrainEnv(dut, seed=SEED + 403)
+    await env.bring_up(windows=4, session=3)
+    await env.set_thresholds(15, 15)
+    dest = await quarantine_on(env, 1)
+    _, held_before = await env.tag_count()
+    env.remote.marker_latency[dest] = None
+    env.expect(await env.start_drain(dest), "START_DRAIN refused")
+    answer = await held_marker(env, dest)
+    if answer is None:
+        env.check_findings()
+    for changed in (answer.header.with_fields(src=window_dest(2)),
+                    answer.header.with_fields(session=(answer.header.session + 1) % 16)):
+        env.remote.inject(Message(changed, [(0, 0)], 1, note=DROPPED_NOTE), env.cycle + 2)
+        await env.cycles(60)
+        state, _, _ = await env.dest_status(dest)
+        env.expect(state == DestState.DRAINING, f"{state.name} after a drain answer from {changed.src:#x} "
+                                                f"with session {changed.session}")
+        _, held = await env.tag_count()
+        env.expect(held == held_before, f"{held} quarantined after a wrong answer, {held_before} before")
+    env.remote.release_answers(dest, env.cycle + 2)
+    await env.wait_drained(dest)
+    env.expect(await env.settle_tags() is not None, "tags not all free after the drain")
+    await env.finish(check_counters=False)
+    env.check_findings()
