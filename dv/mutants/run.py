@@ -2,7 +2,6 @@
 """Runs the mutants of dv/mutants/mutants.tsv, each on its own copy of the design."""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shutil
@@ -11,6 +10,7 @@ import subprocess
 import sys
 import time
 import xml.etree.ElementTree as ET
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -18,44 +18,40 @@ TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
 PROOFS = ROOT / "dv" / "mutants" / "equiv"
 COLUMNS = ["id", "file", "line", "unit", "kind", "old", "new", "test"]
-RESULT_COLUMNS = ["id", "unit", "kind", "test", "status", "seconds", "note"]
+STATUSES = ["killed", "equivalent", "survived", "no-build", "timeout", "gone", "not-run"]
 MAX_WAIVERS = 2
 
 # Everything a test reads travels with the copy, since make runs the test there
 COPIED = ["Makefile", "tools", "syn", "rtl", "dv", "sw", "doc"]
 IGNORED = shutil.ignore_patterns("__pycache__", "*.pyc", "build", "sim_build", "results*.xml")
 
+# A mutant run may take this many times its test's unmodified run, plus a margin in seconds
+TIMEOUT_SCALE = 8
+TIMEOUT_MARGIN = 180
+
+# cocotb's own line for a finished test that failed
+FAILED_TEST = re.compile(r"cocotb\.regression\s+\S+ failed")
+
 
 def read_rows(path, columns):
-    rows = []
     if not path.is_file():
-        return rows
-    for line in path.read_text().split("\n"):
-        if not line.strip() or line.startswith("#"):
-            continue
-        fields = line.split("\t")
-        if fields[0] == columns[0]:
-            continue
-        rows.append(dict(zip(columns, fields)))
-    return rows
+        return []
+    return [dict(zip(columns, line.split("\t"))) for line in path.read_text().split("\n")
+            if line.strip() and not line.startswith("#") and not line.startswith(columns[0] + "\t")]
 
 
 def read_waivers(table_ids):
-    waivers = {}
-    for row in read_rows(WAIVERS, ["id", "reason"]):
-        if not row.get("reason", "").strip():
-            sys.exit(f"waivers: {row['id']} has no reason")
-        if row["id"] not in table_ids:
-            sys.exit(f"waivers: {row['id']} is not in the table")
-        waivers[row["id"]] = row["reason"].strip()
+    waivers = {row["id"]: row.get("reason", "").strip() for row in read_rows(WAIVERS, ["id", "reason"])}
+    for name, reason in waivers.items():
+        if not reason or name not in table_ids:
+            sys.exit(f"waivers: {name} has no reason or is not in the table")
     if len(waivers) > MAX_WAIVERS:
         sys.exit(f"waivers: {len(waivers)} waived, at most {MAX_WAIVERS} allowed")
     return waivers
 
 
 def make_copy(dest):
-    if dest.exists():
-        shutil.rmtree(dest)
+    shutil.rmtree(dest, ignore_errors=True)
     dest.mkdir(parents=True)
     for name in COPIED:
         source = ROOT / name
@@ -65,65 +61,29 @@ def make_copy(dest):
             shutil.copy2(source, dest / name)
 
 
-def find_line(path, text):
-    """Line number of the one line equal to TEXT in PATH, or None."""
-    matches = [i + 1 for i, line in enumerate(path.read_text().split("\n")) if line == text]
-    return matches[0] if len(matches) == 1 else None
-
-
-def locate(row, dest):
-    """Find the row's line in the copy; returns (path, line, note) or None where it is gone."""
-    path = dest / row["file"]
-    number = int(row["line"])
-    if path.is_file():
-        lines = path.read_text().split("\n")
-        if 0 < number <= len(lines) and lines[number - 1] == row["old"]:
-            return path, number, ""
-        found = find_line(path, row["old"])
-        if found:
-            return path, found, f"moved to line {found}"
-
-    # A unit that was split keeps the line in another file of its own folder
-    folder = path.parent
-    if not folder.is_dir():
-        return None
-    hits = []
-    for other in sorted(folder.glob("*" + path.suffix)):
-        if other == path:
-            continue
-        found = find_line(other, row["old"])
-        if found:
-            hits.append((other, found))
-    if len(hits) != 1:
-        return None
-    other, found = hits[0]
-    return other, found, f"moved to {other.relative_to(dest)}:{found}"
-
-
 def apply(row, dest):
-    """Edit the copy; returns a note, or None where the line is gone."""
-    place = locate(row, dest)
-    if place is None:
-        return None
-    path, number, note = place
-    lines = path.read_text().split("\n")
-    lines[number - 1] = row["new"]
-    path.write_text("\n".join(lines))
-    return note
+    """Patch the copy; returns a note, or None where the line is gone.
 
-
-def child_environment():
-    # The outer make passes its command-line variables down through MAKEFLAGS.
-    # Drop them so that BUILD and friends of the caller never reach the copy.
-    env = dict(os.environ)
-    for name in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES"):
-        env.pop(name, None)
-    return env
-
-
-# cocotb's own line for a finished test that failed
-FAILED_TEST = re.compile(r"cocotb\.regression\s+\S+ failed")
-FAILED_EARLY = "failed"
+    A line that moved is found again by its old text, in its own file first
+    and then in the other files of its folder, where a split unit keeps it.
+    """
+    path = dest / row["file"]
+    files = [path] + sorted(other for other in path.parent.glob("*" + path.suffix) if other != path)
+    for place in files:
+        if not place.is_file():
+            continue
+        lines = place.read_text().split("\n")
+        number = int(row["line"])
+        if place != path or not (0 < number <= len(lines) and lines[number - 1] == row["old"]):
+            hits = [index + 1 for index, line in enumerate(lines) if line == row["old"]]
+            if len(hits) != 1:
+                continue
+            number = hits[0]
+        lines[number - 1] = row["new"]
+        place.write_text("\n".join(lines))
+        moved = place != path or number != int(row["line"])
+        return f"moved to {place.relative_to(dest)}:{number}" if moved else ""
+    return None
 
 
 def stop(process):
@@ -136,137 +96,105 @@ def stop(process):
 
 
 def run_test(dest, test, make_args, timeout, log_path, fail_fast=False):
-    """Run TEST on the copy and return (code, seconds).
+    """Run TEST on the copy; returns make's exit code, None after a time-out, or "failed".
 
-    The code is make's exit code, None after a time-out, or FAILED_EARLY. With
-    fail_fast the run stops at the first test that cocotb reports as failed,
-    because one failed test already kills the mutant and a broken design often
+    With fail_fast the run stops at the first test that cocotb reports as
+    failed, because that already kills the mutant and a broken design often
     makes every later test wait for its own time limit.
     """
+    # The caller's make variables must not reach the copy through MAKEFLAGS
+    env = {name: value for name, value in os.environ.items()
+           if name not in ("MAKEFLAGS", "MFLAGS", "MAKELEVEL", "MAKEOVERRIDES")}
     command = ["make", "-C", str(dest), test, f"BUILD={dest / 'build'}", *make_args]
     start = time.monotonic()
     with open(log_path, "w") as log:
         log.write(" ".join(command) + "\n")
         log.flush()
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=dest,
-                                   env=child_environment(), start_new_session=True)
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, cwd=dest, env=env,
+                                   start_new_session=True)
     with open(log_path, errors="replace") as reader:
         tail = ""
         while True:
             try:
-                code = process.wait(timeout=2)
-                break
+                return process.wait(timeout=2), time.monotonic() - start
             except subprocess.TimeoutExpired:
                 pass
             text = tail + reader.read()
             tail = text[-300:]
             if fail_fast and FAILED_TEST.search(text):
                 stop(process)
-                code = FAILED_EARLY
-                break
+                return "failed", time.monotonic() - start
             if time.monotonic() - start > timeout:
                 stop(process)
-                code = None
-                break
-    return code, time.monotonic() - start
+                return None, time.monotonic() - start
 
 
-def failed_testcases(dest):
-    """Count the failed testcases in every cocotb results file of the copy."""
+def judge(code, dest):
+    """A failed test, the cycle watchdog included, kills; a build error or a time-out never does."""
+    if code is None:
+        return "timeout"
+    if code == "failed":
+        return "killed"
+    if code == 0:
+        return "survived"
     failed = 0
     for path in dest.rglob("results*.xml"):
         try:
             cases = ET.parse(path).getroot().iter("testcase")
         except ET.ParseError:
             continue
-        failed += sum(1 for case in cases
-                      if case.find("failure") is not None or case.find("error") is not None)
-    return failed
+        failed += sum(1 for case in cases if case.find("failure") is not None or case.find("error") is not None)
+    return "killed" if failed else "no-build"
 
 
-def judge(code, dest):
-    if code is None:
-        return "timeout"
-    if code == FAILED_EARLY:
-        return "killed"
-    if code == 0:
-        return "survived"
-    # A failure that left no failed testcase behind is a build that did not
-    # finish, which never counts as a kill.
-    return "killed" if failed_testcases(dest) else "no-build"
-
-
-def write_results(path, results, table_ids):
-    merged = {row["id"]: row for row in read_rows(path, RESULT_COLUMNS) if row["id"] in table_ids}
-    merged.update(results)
-    order = sorted(merged, key=lambda key: int(key[1:]))
-    lines = ["\t".join(RESULT_COLUMNS)]
-    lines += ["\t".join(str(merged[key].get(column, "")) for column in RESULT_COLUMNS) for key in order]
-    path.write_text("\n".join(lines) + "\n")
-
-
-def run_baseline(test, build_dir, make_args, timeout, keep):
-    dest = build_dir / f"base_{test}"
-    make_copy(dest)
-    code, seconds = run_test(dest, test, make_args, timeout, build_dir / f"base_{test}.log")
-    if not keep:
-        shutil.rmtree(dest / "build", ignore_errors=True)
-    return code, seconds
-
-
-def prove_equivalent(row, dest, build_dir, timeout):
-    """Run the row's equivalence proof, unmodified design against the mutant; True when it holds."""
+def prove_equivalent(row, gold, dest, build_dir, timeout):
+    """Runs the row's eqy proof, unmodified copy against the mutant; None when it has none."""
     template = PROOFS / f"{row['id']}.eqy"
     if not template.is_file():
         return None
-    gold = build_dir / f"{row['id']}_gold"
     work = build_dir / f"{row['id']}_eqy"
     shutil.rmtree(work, ignore_errors=True)
     work.mkdir(parents=True)
-    config = template.read_text().replace("@GOLD@", str(gold)).replace("@GATE@", str(dest))
-    (work / "proof.eqy").write_text(config)
+    (work / "proof.eqy").write_text(template.read_text().replace("@GOLD@", str(gold)).replace("@GATE@", str(dest)))
     with open(build_dir / f"{row['id']}_eqy.log", "w") as log:
-        process = subprocess.Popen(["eqy", "-f", "proof.eqy"], stdout=log, stderr=subprocess.STDOUT,
-                                   cwd=work, start_new_session=True)
         try:
-            code = process.wait(timeout=timeout)
+            return subprocess.run(["eqy", "-f", "proof.eqy"], stdout=log, stderr=subprocess.STDOUT, cwd=work,
+                                  timeout=timeout).returncode == 0
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            code = None
-    return code == 0
+            return False
 
 
-def run_mutant(row, build_dir, make_args, timeout, keep, waivers):
+def run_baseline(test, build_dir, make_args, timeout):
+    dest = build_dir / f"base_{test}"
+    make_copy(dest)
+    code, seconds = run_test(dest, test, make_args, timeout, build_dir / f"base_{test}.log")
+    shutil.rmtree(dest / "build", ignore_errors=True)
+    return code, seconds
+
+
+def run_mutant(row, build_dir, make_args, timeout, waivers):
     dest = build_dir / row["id"]
     make_copy(dest)
-
-    # The proof compares against the same copy before the patch, in case the
-    # tree changes while the test runs
+    gold = build_dir / f"{row['id']}_gold"
     if (PROOFS / f"{row['id']}.eqy").is_file():
-        gold = build_dir / f"{row['id']}_gold"
         shutil.rmtree(gold, ignore_errors=True)
         shutil.copytree(dest, gold)
 
+    result = {"id": row["id"], "unit": row["unit"], "kind": row["kind"], "test": row["test"], "seconds": 0}
     note = apply(row, dest)
-    result = {"id": row["id"], "unit": row["unit"], "kind": row["kind"], "test": row["test"]}
     if note is None:
-        result.update(status="gone", seconds="0", note=f"line gone from {row['file']}")
-        return result
-    code, seconds = run_test(dest, row["test"], make_args, timeout, build_dir / f"{row['id']}.log",
-                             fail_fast=True)
+        return dict(result, status="gone", note=f"line gone from {row['file']}")
+    code, seconds = run_test(dest, row["test"], make_args, timeout, build_dir / f"{row['id']}.log", fail_fast=True)
     status = judge(code, dest)
     if status == "survived":
-        proved = prove_equivalent(row, dest, build_dir, timeout)
+        proved = prove_equivalent(row, gold, dest, build_dir, timeout)
         if proved is not None:
-            status = "equivalent" if proved else "survived"
+            status = "equivalent" if proved else status
             note = "; ".join(filter(None, [note, "eqy proof " + ("passed" if proved else "failed")]))
     if status == "survived" and row["id"] in waivers:
         note = "; ".join(filter(None, [note, f"waived: {waivers[row['id']]}"]))
-    result.update(status=status, seconds=f"{seconds:.0f}", note=note)
-    if not keep:
-        shutil.rmtree(dest / "build", ignore_errors=True)
-    return result
+    shutil.rmtree(dest / "build", ignore_errors=True)
+    return dict(result, status=status, seconds=round(seconds), note=note)
 
 
 def main():
@@ -276,23 +204,16 @@ def main():
     parser.add_argument("--build-dir", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("-j", "--jobs", type=int, default=1, help="test runs at once")
     parser.add_argument("--timeout", type=float, default=3600.0, help="wall clock per test run, seconds")
-    parser.add_argument("--timeout-scale", type=float, default=8.0,
-                        help="a mutant run may take this many times its test's unmodified run, "
-                             "plus three minutes, up to --timeout")
     parser.add_argument("--make-arg", action="append", default=[], help="extra make argument, e.g. SIM=verilator")
-    parser.add_argument("--dry-run", action="store_true", help="copy and apply each row, run nothing")
-    parser.add_argument("--keep", action="store_true", help="keep the build folder of each copy")
+    parser.add_argument("--dry-run", action="store_true", help="copy and patch each row, run nothing")
     args = parser.parse_args()
 
     rows = read_rows(TABLE, COLUMNS)
     table_ids = {row["id"] for row in rows}
-    unknown = [name for name in args.ids if name not in table_ids]
+    unknown = sorted(set(args.ids) - table_ids)
     if unknown:
         sys.exit(f"unknown mutant ids: {' '.join(unknown)}")
-    if args.ids:
-        rows = [row for row in rows if row["id"] in args.ids]
-    if args.unit:
-        rows = [row for row in rows if row["unit"] in args.unit]
+    rows = [row for row in rows if (not args.ids or row["id"] in args.ids) and (not args.unit or row["unit"] in args.unit)]
     if not rows:
         sys.exit("no mutant selected")
     waivers = read_waivers(table_ids)
@@ -300,96 +221,74 @@ def main():
     build_dir.mkdir(parents=True, exist_ok=True)
     jobs = max(1, args.jobs)
 
+    if args.dry_run:
+        gone = 0
+        for row in rows:
+            make_copy(build_dir / row["id"])
+            note = apply(row, build_dir / row["id"])
+            gone += note is None
+            print(f"{row['id']}\t{row['file']}:{row['line']}\t{'gone' if note is None else 'applies'}"
+                  f"{' (' + note + ')' if note else ''}")
+        print(f"{len(rows) - gone} apply, {gone} gone")
+        return 1 if gone else 0
+
     # Parallel runs share the cores between their compiles
     make_args = list(args.make_arg)
     if jobs > 1 and not any(arg.startswith("JOBS=") for arg in make_args):
         make_args.append(f"JOBS={max(1, (os.cpu_count() or 1) // jobs)}")
 
-    # Dry run
-    if args.dry_run:
-        gone = 0
-        for row in rows:
-            dest = build_dir / row["id"]
-            make_copy(dest)
-            note = apply(row, dest)
-            if note is None:
-                gone += 1
-            status = "gone" if note is None else "applies"
-            print(f"{row['id']}\t{row['file']}:{row['line']}\t{status}{' (' + note + ')' if note else ''}")
-        print(f"{len(rows) - gone} apply, {gone} gone")
-        return 1 if gone else 0
-
-    # Every test must pass on an unmodified copy first, or no kill against it
-    # means anything, so the rows of a failing test are not run. A test's
-    # mutants queue up as soon as its own run has passed, and the free slot
-    # always takes the mutant with the longest test.
-    waiting = {}
-    for row in rows:
-        waiting.setdefault(row["test"], []).append(row)
-    base_queue = sorted(waiting)
-    ready = []
-    base_seconds = {}
+    # Every test must pass on an unmodified copy, or no kill against it means anything
+    tests = sorted({row["test"] for row in rows})
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        baselines = dict(zip(tests, pool.map(lambda test: run_baseline(test, build_dir, make_args, args.timeout),
+                                             tests)))
     results = {}
-    running = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        while base_queue or ready or running:
-            while len(running) < jobs and (base_queue or ready):
-                if base_queue:
-                    test = base_queue.pop(0)
-                    future = pool.submit(run_baseline, test, build_dir, make_args, args.timeout, args.keep)
-                    running[future] = ("base", test)
-                else:
-                    ready.sort(key=lambda row: base_seconds[row["test"]])
-                    row = ready.pop()
-                    timeout = min(args.timeout, args.timeout_scale * base_seconds[row["test"]] + 180)
-                    future = pool.submit(run_mutant, row, build_dir, make_args, timeout, args.keep, waivers)
-                    running[future] = ("mutant", row["id"])
-            done, _ = concurrent.futures.wait(running, return_when=concurrent.futures.FIRST_COMPLETED)
-            for future in done:
-                kind, name = running.pop(future)
-                if kind == "base":
-                    code, seconds = future.result()
-                    if code != 0:
-                        print(f"{name} fails on the unmodified copy ({'timeout' if code is None else f'exit {code}'}), "
-                              f"see {build_dir / f'base_{name}.log'}", flush=True)
-                        for row in waiting[name]:
-                            results[row["id"]] = {"id": row["id"], "unit": row["unit"], "kind": row["kind"],
-                                                  "test": name, "status": "not-run", "seconds": "0",
-                                                  "note": "test fails on the unmodified copy"}
-                        write_results(build_dir / "results.tsv", results, table_ids)
-                        continue
-                    base_seconds[name] = seconds
-                    ready.extend(waiting[name])
-                    print(f"{name} passes on the unmodified copy in {seconds:.0f} s", flush=True)
-                else:
-                    result = future.result()
-                    results[result["id"]] = result
-                    print(f"{result['id']}\t{result['unit']}\t{result['test']}\t{result['status']}\t"
-                          f"{result['note']}", flush=True)
-                    write_results(build_dir / "results.tsv", results, table_ids)
+    for test, (code, seconds) in baselines.items():
+        state = "passes" if code == 0 else f"fails ({'timeout' if code is None else f'exit {code}'})"
+        print(f"{test} {state} on the unmodified copy in {seconds:.0f} s", flush=True)
+    for row in rows:
+        if baselines[row["test"]][0] != 0:
+            results[row["id"]] = {"id": row["id"], "unit": row["unit"], "kind": row["kind"], "test": row["test"],
+                                  "status": "not-run", "seconds": 0, "note": "test fails on the unmodified copy"}
+
+    # The mutants of the slowest tests start first
+    runnable = sorted((row for row in rows if row["id"] not in results),
+                      key=lambda row: -baselines[row["test"]][1])
+
+    def one(row):
+        timeout = min(args.timeout, TIMEOUT_SCALE * baselines[row["test"]][1] + TIMEOUT_MARGIN)
+        result = run_mutant(row, build_dir, make_args, timeout, waivers)
+        print(f"{result['id']}\t{result['unit']}\t{result['test']}\t{result['status']}\t{result['note']}", flush=True)
+        return result
+
+    with ThreadPoolExecutor(max_workers=jobs) as pool:
+        for result in pool.map(one, runnable):
+            results[result["id"]] = result
+
+    columns = ["id", "unit", "kind", "test", "status", "seconds", "note"]
+    ordered = sorted(results.values(), key=lambda result: int(result["id"][1:]))
+    (build_dir / "results.tsv").write_text("\n".join(["\t".join(columns)] + [
+        "\t".join(str(result[column]) for column in columns) for result in ordered]) + "\n")
+
     # Summary
-    ids = [row["id"] for row in rows]
-    counts = {status: sum(1 for r in results.values() if r["status"] == status)
-              for status in ("killed", "equivalent", "survived", "no-build", "timeout", "gone", "not-run")}
-    waived = [name for name in ids if results[name]["status"] == "survived" and name in waivers]
+    counts = {status: sum(1 for result in ordered if result["status"] == status) for status in STATUSES}
+    waived = [result["id"] for result in ordered if result["status"] == "survived" and result["id"] in waivers]
     print(f"{counts['killed']} killed, {counts['equivalent']} equivalent, {counts['survived']} survived "
           f"({len(waived)} waived), {counts['no-build']} no-build, {counts['timeout']} timeout, "
           f"{counts['gone']} gone, {counts['not-run']} not run")
-    for name in ids:
-        status = results[name]["status"]
-        if status == "gone":
-            print(f"{name}: line gone, the row leaves the table")
-        elif status == "no-build":
-            print(f"{name}: does not build, the row leaves the table (see {build_dir / (name + '.log')})")
+    for result in ordered:
+        name, status = result["id"], result["status"]
+        if status in ("gone", "no-build"):
+            print(f"{name}: {status}, the row leaves the table (see {build_dir / (name + '.log')})")
         elif status == "timeout":
             print(f"{name}: wall-clock time-out, no kill (see {build_dir / (name + '.log')})")
         elif status == "survived" and name not in waivers:
             print(f"{name}: survived, needs a new test or an equivalence proof")
         elif status == "not-run":
-            print(f"{name}: not run, {results[name]['test']} fails on the unmodified copy")
+            print(f"{name}: not run, {result['test']} fails on the unmodified copy")
     passed = counts["killed"] + counts["equivalent"] + len(waived)
-    print(f"{passed} passed, {len(results) - passed} failed")
-    return 0 if passed == len(results) else 1
+    print(f"{passed} passed, {len(ordered) - passed} failed")
+    return 0 if passed == len(ordered) else 1
 
 
 if __name__ == "__main__":
