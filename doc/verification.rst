@@ -191,6 +191,32 @@ To hit a response and a timeout in the same cycle we do not need to see inside t
 
 ``make test_timeout``, ``make test_health`` and ``make test_review`` run the three modules, and ``make timeout_window`` and ``make fail_target`` the two targets. Results go to ``build/tb_health`` unless ``TB_HEALTH_BUILD`` says otherwise.
 
+Error log and drain answers
+---------------------------
+
+``make test_log`` runs ``dv/tb/test_log.py`` on the requester build. The burst tests send ten requests back to back, one per AXI ID, to two silent destinations, and stream 64 B reads to four other destinations from shortly before the first timeout until the last. Class 0 runs at EPOCH_TICKS 420, so the ten allocations share one epoch unless an epoch boundary falls inside the few cycles they take. They then fall due in one sweep pass and abort one per cycle on each lane while a response beat arrives on VC 1 in most cycles. The test fails if the ten error completions spread over more than one sweep pass (64 cycles plus one per request), because the burst would then no longer test what it claims.
+
+Software does not pop during the burst. Afterwards the log must hold 8 records and LOG_OVERFLOW must read 2. Tag and generation come from the request messages that the link model saw, and destination, AXI ID and address from the AXI request and the address map. The specification does not order aborts that fall due together, so we take the order from the error completions. Each request is alone on its ID and R and B are always ready, so each channel returns its errors in abort order. R and B may return in either order, so the records must be a merge of the oldest reads in R order and the oldest writes in B order. After the last pop the log registers read 0 and LOG_NOT_EMPTY is clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``test_log_burst_reads``
+     - ten reads time out within a sweep pass, responses flowing to other destinations
+     - no record lost while the log has room, the 8 oldest in order, LOG_OVERFLOW, every record field
+   * - ``test_log_burst_mixed``
+     - five reads and five writes, so both abort lanes write records in the same cycles
+     - the same, with READ_TIMEOUT and WRITE_UNKNOWN records
+   * - ``test_drain_answer_dropped_count``
+     - an answer with the marker number of no drain in flight, then the right answer, then an answer that arrives after its drain timed out (DRAIN_TIMEOUT 600), then ``CNT_CLEAR`` and an answered drain
+     - ``CNT_DRAIN_DROPPED`` counts both kinds of drop and not a correct answer, the drain and the quarantine are unchanged by a dropped answer, ``CNT_CLEAR`` clears it
+   * - ``test_drain_answer_wrong_source_or_session``
+     - answers from another node and with another session while a drain waits
+     - such answers are dropped and the drain still finishes on the right one
+
 Bridge build, power, reset and registers
 ----------------------------------------
 
@@ -232,8 +258,8 @@ A third set of tests runs on ``atl_bridge_top`` as well. ``dv/tb/atl_bridge_env.
    * - ``test_power_link_leaves``, ``test_power_quarantine_holds``
      - the link layer leaving on its own, and a quarantined tag keeping the block out of low power
      - low power
-   * - ``test_reset_alone``, ``test_reset_mid_traffic``, ``test_reset_twice_quickly`` (both builds)
-     - no port takes a transfer or returns a credit in reset, full credit return when tl_ready rises, responses from before the reset dropped as stale, AR, AW and APB accesses in the first cycle after reset
+   * - ``test_reset_alone``, ``test_reset_mid_traffic``, ``test_reset_twice_quickly``, ``test_reset_write_first_cycle`` (both builds)
+     - no port takes a transfer or returns a credit in reset, full credit return when tl_ready rises, responses from before the reset dropped as stale, AR, AW, W and APB accesses started in the first cycle after reset and completed, and AR, AW and W held valid through reset taken on the first edge that samples ``rst_n`` high
      - reset, R11, R12
    * - ``test_regs_access``, ``test_regs_interrupts``, ``test_regs_log_overflow``
      - every register's reset value and access type from the register header, write-one-to-clear interrupts and irq, the error log and its overflow count
