@@ -131,6 +131,8 @@ async def check_burst_log(env, requests):
     expected_overflow = len(requests) - LOG_DEPTH
     env.expect(count == LOG_DEPTH, f"LOG_STATUS {count} after {len(requests)} timeouts, expected {LOG_DEPTH}")
     env.expect(overflow == expected_overflow, f"LOG_OVERFLOW {overflow}, expected {expected_overflow}")
+    aborts = await env.counter("CNT_TIMEOUT_ABORT")
+    env.expect(aborts == len(requests), f"CNT_TIMEOUT_ABORT {aborts} after {len(requests)} timeouts")
     status = await env.int_status()
     env.expect(status & env.reg("INT_LOG_OVERFLOW"), f"INT_STATUS {status:#x} without LOG_OVERFLOW")
     env.expect(status & env.reg("INT_LOG_NOT_EMPTY"), f"INT_STATUS {status:#x} without LOG_NOT_EMPTY")
