@@ -213,14 +213,17 @@ async def dropped_count(env):
     return await env.read_reg("CNT_DRAIN_DROPPED")
 
 
+def require_dropped_counter(env):
+    offset = env.regs.get("CNT_DRAIN_DROPPED")
+    env.expect(offset == 0x14C, f"CNT_DRAIN_DROPPED is {offset} in the register header, expected 0x14C")
+    env.check_findings()
+
+
 @cocotb.test()
 async def test_drain_answer_dropped_count(dut):
-    """A drain answer with no matching drain, and one after its drain timed out, are counted; a correct one is not."""
+    """Answers with no matching drain, a second answer and one after its drain timed out are counted, a correct one is not."""
     env = DrainEnv(dut, seed=SEED + 402)
-    env.expect(env.regs.get("CNT_DRAIN_DROPPED") == 0x14C,
-               f"CNT_DRAIN_DROPPED is {env.regs.get('CNT_DRAIN_DROPPED')} in the register header, expected 0x14C")
-    if "CNT_DRAIN_DROPPED" not in env.regs:
-        env.check_findings()
+    require_dropped_counter(env)
     await env.bring_up(windows=4)
     await env.set_thresholds(15, 15)
     env.expect(await dropped_count(env) == 0, "CNT_DRAIN_DROPPED not 0 after reset")
@@ -242,12 +245,14 @@ async def test_drain_answer_dropped_count(dut):
     _, held = await env.tag_count()
     env.expect(held == held_before, f"{held} quarantined after a wrong answer, {held_before} before")
 
-    # The right answer finishes the drain and is not counted
+    # The right answer finishes the drain and is not counted, and a copy of it is
     env.remote.release_answers(dest, env.cycle + 2)
+    copy = Message(answer.header, [(0, 0)], 1, note=DROPPED_NOTE)
+    env.remote.inject(copy, env.cycle + 6)
     await env.wait_drained(dest)
     env.expect(await env.settle_tags() is not None, "tags not all free after the drain")
     env.expect(await env.counter("CNT_DRAIN_DONE") == 1, "CNT_DRAIN_DONE after the answered drain")
-    env.expect(await dropped_count(env) == 1, "the correct drain answer was counted as dropped")
+    env.expect(await dropped_count(env) == 2, "the correct answer and its copy were not counted as 0 and 1")
 
     # An answer that comes after its drain timed out
     await env.write_reg("DRAIN_TIMEOUT", 600)
@@ -265,7 +270,7 @@ async def test_drain_answer_dropped_count(dut):
         answer.note = DROPPED_NOTE
         env.remote.inject(answer, env.cycle + 2)
     await env.cycles(60)
-    env.expect(await dropped_count(env) == 2, "answer to a timed-out drain not counted")
+    env.expect(await dropped_count(env) == 3, "answer to a timed-out drain not counted")
     state, _, _ = await env.dest_status(dest)
     env.expect(state == DestState.FAILED, f"{state.name} after the answer to a timed-out drain")
     _, held = await env.tag_count()
@@ -287,8 +292,9 @@ async def test_drain_answer_dropped_count(dut):
 
 @cocotb.test()
 async def test_drain_answer_wrong_source_or_session(dut):
-    """Answers from another node or with another session are dropped and leave the drain waiting."""
+    """Answers from another node or with another session are dropped, counted, and leave the drain waiting."""
     env = DrainEnv(dut, seed=SEED + 403)
+    require_dropped_counter(env)
     await env.bring_up(windows=4, session=3)
     await env.set_thresholds(15, 15)
     dest = await quarantine_on(env, 1)
@@ -298,10 +304,12 @@ async def test_drain_answer_wrong_source_or_session(dut):
     answer = await held_marker(env, dest)
     if answer is None:
         env.check_findings()
-    for changed in (answer.header.with_fields(src=window_dest(2)),
-                    answer.header.with_fields(session=(answer.header.session + 1) % 16)):
+    wrong = (answer.header.with_fields(src=window_dest(2)),
+             answer.header.with_fields(session=(answer.header.session + 1) % 16))
+    for count, changed in enumerate(wrong, 1):
         env.remote.inject(Message(changed, [(0, 0)], 1, note=DROPPED_NOTE), env.cycle + 2)
         await env.cycles(60)
+        env.expect(await dropped_count(env) == count, f"{count} wrong answers, CNT_DRAIN_DROPPED reads otherwise")
         state, _, _ = await env.dest_status(dest)
         env.expect(state == DestState.DRAINING, f"{state.name} after a drain answer from {changed.src:#x} "
                                                 f"with session {changed.session}")
@@ -310,5 +318,6 @@ async def test_drain_answer_wrong_source_or_session(dut):
     env.remote.release_answers(dest, env.cycle + 2)
     await env.wait_drained(dest)
     env.expect(await env.settle_tags() is not None, "tags not all free after the drain")
+    env.expect(await dropped_count(env) == len(wrong), "the right answer was counted as dropped")
     await env.finish(check_counters=False)
     env.check_findings()
