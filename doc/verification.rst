@@ -211,11 +211,11 @@ Software does not pop during the burst. Afterwards the log must hold 8 records a
      - five reads and five writes, so both abort lanes write records in the same cycles
      - the same, with READ_TIMEOUT and WRITE_UNKNOWN records
    * - ``test_drain_answer_dropped_count``
-     - an answer with the marker number of no drain in flight, then the right answer, then an answer that arrives after its drain timed out (DRAIN_TIMEOUT 600), then ``CNT_CLEAR`` and an answered drain
-     - ``CNT_DRAIN_DROPPED`` counts both kinds of drop and not a correct answer, the drain and the quarantine are unchanged by a dropped answer, ``CNT_CLEAR`` clears it
+     - an answer with the marker number of no drain in flight, then the right answer and a copy of it 4 cycles later, then an answer that arrives after its drain timed out (DRAIN_TIMEOUT 600), then ``CNT_CLEAR`` and an answered drain
+     - ``CNT_DRAIN_DROPPED`` counts every dropped answer and never a correct one, a dropped answer changes neither the drain nor the quarantine, ``CNT_CLEAR`` clears the count
    * - ``test_drain_answer_wrong_source_or_session``
-     - answers from another node and with another session while a drain waits
-     - such answers are dropped and the drain still finishes on the right one
+     - answers from another node and with another session while a drain waits, then the right answer
+     - both are dropped and counted, and the drain still finishes on the right one
 
 Bridge build, power, reset and registers
 ----------------------------------------
