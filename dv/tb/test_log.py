@@ -321,3 +321,103 @@ async def test_drain_answer_wrong_source_or_session(dut):
     env.expect(await dropped_count(env) == len(wrong), "the right answer was counted as dropped")
     await env.finish(check_counters=False)
     env.check_findings()
+
+
+RACE_WINDOW = 3
+RACE_DRAIN_TIMEOUT = 600
+RACE_START = 400
+
+
+async def drain_race_once(env, offset, session):
+    """One drain whose answer reaches the block `offset` cycles after its marker left.
+
+    Every run starts from reset and sends START_DRAIN at the same cycle, so the
+    drain times out on the same cycle each time and only the answer moves.
+    """
+    await env.reset()
+    reset_cycle = env.cycle
+    await env.wait_ready()
+    dest = window_dest(RACE_WINDOW)
+    await env.set_map(RACE_WINDOW, True, dest)
+    await env.set_session(session)
+    await env.write_reg("DRAIN_TIMEOUT", RACE_DRAIN_TIMEOUT)
+    await env.write_reg("IDLE_CYCLES", 0)
+    await env.force_fail(dest)
+    await env.wait_walk(dest)
+    env.remote.marker_latency[dest] = None
+    if env.cycle >= reset_cycle + RACE_START:
+        env.fail("bring-up took longer than the fixed drain start")
+    await env.until(reset_cycle + RACE_START)
+    env.expect(await env.start_drain(dest), "START_DRAIN refused")
+    answer = await held_marker(env, dest)
+    if answer is None:
+        return None
+    sent = max(cycle for cycle, header in env.remote.sent if header.dst == dest)
+    env.remote.held_answers.pop(dest, None)
+    env.remote.inject(answer, sent + offset)
+    await env.until(max(sent + offset, reset_cycle + RACE_START + 2 * RACE_DRAIN_TIMEOUT) + 100)
+
+    counts = {name: await env.counter(name) for name in ("CNT_DRAIN_DONE", "CNT_DRAIN_TIMEOUT", "CNT_DRAIN_DROPPED")}
+    state, _, _ = await env.dest_status(dest)
+    if counts == {"CNT_DRAIN_DONE": 1, "CNT_DRAIN_TIMEOUT": 0, "CNT_DRAIN_DROPPED": 0} and state == DestState.HEALTHY:
+        env.drain_done(dest)
+        return "answered"
+    if counts == {"CNT_DRAIN_DONE": 0, "CNT_DRAIN_TIMEOUT": 1, "CNT_DRAIN_DROPPED": 1} and state == DestState.FAILED:
+        env.model.set_dest_state(dest, DestState.FAILED, env.cycle)
+        return "timed out"
+    env.expect(False, f"answer at marker + {offset}: {state.name} with {counts}")
+    return "both or neither"
+
+
+@cocotb.test()
+async def test_drain_answer_meets_timeout(dut):
+    """A drain answer reaches the block in the cycle its drain times out and in the cycles around it."""
+    env = DrainEnv(dut, seed=SEED + 404)
+    require_dropped_counter(env)
+    outcomes = {}
+    sessions = iter(list(range(1, 16)) * 4)
+
+    async def run(offset):
+        if offset not in outcomes:
+            outcomes[offset] = await drain_race_once(env, offset, next(sessions))
+            env.log.info("drain answer at marker + %d -> %s", offset, outcomes[offset])
+        return outcomes[offset]
+
+    low, high = 100, 2 * RACE_DRAIN_TIMEOUT + 100
+    assert await run(low) == "answered", f"answer {low} cycles after the marker lost to the drain timeout"
+    assert await run(high) == "timed out", f"answer {high} cycles after the marker still ended the drain"
+    while high - low > 1:
+        middle = (low + high) // 2
+        if await run(middle) == "answered":
+            low = middle
+        else:
+            high = middle
+    for offset in range(high - 4, high + 4):
+        await run(offset)
+    near = {offset: outcomes[offset] for offset in range(high - 4, high + 4)}
+    env.log.info("drain race: last answer at marker + %d, first drop at marker + %d, %s", low, high, near)
+    switched = [offset for offset in range(high - 3, high + 4) if near[offset] != near[offset - 1]]
+    env.expect(len(switched) == 1, f"outcome not monotonic around the drain timeout: {near}")
+    env.check_findings()
+    env.check_errors()
+
+
+@cocotb.test()
+async def test_drain_started_in_low_power(dut):
+    """START_DRAIN while the link sits in its low-power state wakes the block, and the marker goes out."""
+    env = DrainEnv(dut, seed=SEED + 405)
+    await env.bring_up(windows=4)
+    dest = window_dest(3)
+    await env.force_fail(dest)
+    await env.wait_walk(dest)
+    env.remote.marker_latency[dest] = 20
+    asleep = await env.wait_for(lambda: int(dut.lp_req.value) and int(dut.lp_ack.value), 3000)
+    env.expect(asleep, "the block did not enter low power while idle")
+    env.expect(await env.start_drain(dest), "START_DRAIN refused")
+    sent = await env.wait_for(lambda: any(header.dst == dest for _, header in env.remote.sent), 1000)
+    env.expect(sent, f"no drain marker sent within 1000 cycles (lp_req {int(dut.lp_req.value)}, "
+                     f"lp_ack {int(dut.lp_ack.value)})")
+    if sent:
+        await env.wait_drained(dest)
+    await env.finish(check_counters=False)
+    env.check_findings()
