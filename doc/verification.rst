@@ -216,6 +216,12 @@ Software does not pop during the burst. Afterwards the log must hold 8 records a
    * - ``test_drain_answer_wrong_source_or_session``
      - answers from another node and with another session while a drain waits, then the right answer
      - both are dropped and counted, and the drain still finishes on the right one
+   * - ``test_drain_answer_meets_timeout``
+     - DRAIN_TIMEOUT 600 with IDLE_CYCLES 0, a bisection of the answer's arrival around the timeout and the four cycles on each side, each run from reset with START_DRAIN at the same cycle
+     - every run ends either answered (HEALTHY, ``CNT_DRAIN_DONE`` 1) or timed out (FAILED, ``CNT_DRAIN_TIMEOUT`` and ``CNT_DRAIN_DROPPED`` 1), never both or neither, and the outcome switches once
+   * - ``test_drain_started_in_low_power``
+     - START_DRAIN on a failed destination while ``lp_req`` and ``lp_ack`` are high
+     - the waiting marker makes the block leave low power and goes out, and the drain finishes
 
 Bridge build, power, reset and registers
 ----------------------------------------
