@@ -6,6 +6,7 @@ import cocotb
 
 from atl_defs import DestState, ErrCode
 from atl_env import window_dest
+from atl_fault_cases import exhaust_vc0
 from atl_fault_env import FaultEnv
 from atl_link_model import Message
 from atl_remote_node import Behavior
@@ -419,5 +420,97 @@ async def test_drain_started_in_low_power(dut):
                      f"lp_ack {int(dut.lp_ack.value)})")
     if sent:
         await env.wait_drained(dest)
+    await env.finish(check_counters=False)
+    env.check_findings()
+
+
+HELD_WINDOW = 1
+VICTIM_WINDOW = 0
+VICTIM_COUNT = 6
+LONG_CLASS = 1
+LONG_EPOCH_TICKS = 1000
+
+
+@cocotb.test()
+async def test_log_unsent_burst_with_tag_reuse(dut):
+    """Unsent timeouts queue their records behind a response stream while a waiting request takes their tags.
+
+    Held reads in a long class use every tag but six, and VC 0 credit is
+    stopped, so six reads on their own IDs stay pending and a seventh waits
+    for a tag. Stale responses keep the response path busy from just before
+    the six time out until well after, so their records wait in the table while
+    the seventh read is allocated on the first tag they free. Every record
+    must still show its own request. Window 0 starts at address 0, so the
+    record address is the same whether it holds the AXI address or the offset.
+    """
+    env = FaultEnv(dut, seed=SEED + 406)
+    await env.bring_up(windows=4)
+    await env.set_thresholds(15, 15)
+    await env.set_timeouts(1, [BURST_EPOCH_TICKS, LONG_EPOCH_TICKS, 105, 105])
+    held_ids = list(range(64, 128)) + [200]
+    for axi_id in held_ids:
+        await env.set_class(axi_id, LONG_CLASS)
+    held_dest = window_dest(HELD_WINDOW)
+    env.remote.behavior[held_dest] = Behavior(silent=True)
+
+    # Every tag but six outstanding, the last of them spending the VC 0 credit
+    credits = env.link.tx_depth[0]
+    held_count = 512 - VICTIM_COUNT - credits
+    for index in range(held_count):
+        env.axi.read(held_ids[index % 64], (HELD_WINDOW << 30) + 0x40 * index, 0)
+    sent = await env.wait_for(lambda: len(env.remote.held.get(held_dest, [])) == held_count, 4000)
+    env.expect(sent, f"{len(env.remote.held.get(held_dest, []))} of {held_count} held reads sent")
+    await exhaust_vc0(env, HELD_WINDOW, count=credits)
+    free, _ = await env.tag_count()
+    env.expect(free == VICTIM_COUNT, f"{free} tags free before the victims, expected {VICTIM_COUNT}")
+
+    first = env.model.serial
+    for index in range(VICTIM_COUNT):
+        env.axi.read(10 + index, 0x10000 + 0x1000 * index + 0x40 * index, 0)
+    env.axi.read(10 + VICTIM_COUNT, 0x80000, 0)
+    issued = env.cycle
+    await env.wait_for(lambda: env.model.serial - first == VICTIM_COUNT + 1, 200)
+    victims = [request for queue in env.model.order.values() for request in queue
+               if first < request.serial <= first + VICTIM_COUNT]
+    waiting = [request for queue in env.model.order.values() for request in queue
+               if request.serial == first + VICTIM_COUNT + 1][0]
+    gens = [entry.gen for entry in env.model.tags]
+
+    # Stale copies of the held responses keep the response path busy
+    stale_start = issued + env.model.cfg.timeout_cycles(0) - 200
+    held = env.remote.held[held_dest]
+    for index in range(600):
+        env.remote.inject(env.remote.stale_copy(held[index % len(held)]), stale_start + index)
+    await env.wait_for(lambda: all(request.completed for request in victims), 2 * env.model.cfg.timeout_cycles(0))
+    env.expect(env.cycle < stale_start + 500, "the stale stream ended before the victims completed")
+    await env.wait_for(lambda: env.remote.idle() and env.link.rx_idle(), 1000)
+    await env.cycles(40)
+
+    for request in victims:
+        env.expect(request.code == ErrCode.NOT_SENT,
+                   f"victim id {request.axi_id} completed {ErrCode(request.code).name}, expected NOT_SENT")
+    count = (await env.read_reg("LOG_STATUS")) & env.reg("LOG_STATUS_COUNT_MASK")
+    overflow = await env.read_reg("LOG_OVERFLOW")
+    env.expect(count == VICTIM_COUNT and overflow == 0,
+               f"LOG_STATUS {count} and LOG_OVERFLOW {overflow} after {VICTIM_COUNT} unsent timeouts")
+    records = await env.read_log()
+    order = sorted(victims, key=lambda request: request.complete_cycle)
+    tags = set()
+    for position, (record, request) in enumerate(zip(records, order)):
+        seen = (record["id"], record["addr"], record["dest"], record["code"])
+        wanted = (request.axi_id, request.addr, window_dest(VICTIM_WINDOW), int(ErrCode.NOT_SENT))
+        env.expect(seen == wanted, f"record {position} holds id, address, destination and code {seen}, "
+                                   f"expected {wanted}")
+        env.expect(record["gen"] == (gens[record["tag"]] + 1) % 16,
+                   f"record {position} has tag {record['tag']} gen {record['gen']}, "
+                   f"the tag was last sent with gen {gens[record['tag']]}")
+        tags.add(record["tag"])
+    env.expect(len(tags) == len(records), f"records repeat a tag: {records}")
+
+    # Credit back: the waiting read goes out, on one of the victims' tags
+    env.link.starve = [False, False]
+    await env.wait_for(lambda: waiting.send_cycle is not None, 2000)
+    env.expect(waiting.tag in tags, f"the waiting read went out on tag {waiting.tag}, not on a victim's tag {tags}")
+    env.remote.release_held(held_dest, env.cycle + 4)
     await env.finish(check_counters=False)
     env.check_findings()
