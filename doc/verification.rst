@@ -210,6 +210,9 @@ Software does not pop during the burst. Afterwards the log must hold 8 records a
    * - ``test_log_burst_mixed``
      - five reads and five writes, so both abort lanes write records in the same cycles
      - the same, with READ_TIMEOUT and WRITE_UNKNOWN records
+   * - ``test_log_unsent_burst_with_tag_reuse``
+     - held reads in a class with a long epoch take every tag but six and VC 0 credit stops, six reads time out unsent while stale responses arrive every cycle, and a seventh read waits for a tag
+     - NOT_SENT records keep their own ID and address although the waiting read is allocated on a tag whose record is still queued
    * - ``test_drain_answer_dropped_count``
      - an answer with the marker number of no drain in flight, then the right answer and a copy of it 4 cycles later, then an answer that arrives after its drain timed out (DRAIN_TIMEOUT 600), then ``CNT_CLEAR`` and an answered drain
      - ``CNT_DRAIN_DROPPED`` counts every dropped answer and never a correct one, a dropped answer changes neither the drain nor the quarantine, ``CNT_CLEAR`` clears the count
