@@ -196,7 +196,7 @@ Error log and drain answers
 
 ``make test_log`` runs ``dv/tb/test_log.py`` on the requester build. The burst tests send ten requests back to back, one per AXI ID, to two silent destinations, and stream 64 B reads to four other destinations from shortly before the first timeout until the last. Class 0 runs at EPOCH_TICKS 420, so the ten allocations share one epoch unless an epoch boundary falls inside the few cycles they take. They then fall due in one sweep pass and abort one per cycle on each lane while a response beat arrives on VC 1 in most cycles. The test fails if the ten error completions spread over more than one sweep pass (64 cycles plus one per request), because the burst would then no longer test what it claims.
 
-Software does not pop during the burst. Afterwards the log must hold 8 records and LOG_OVERFLOW must read 2. Tag and generation come from the request messages that the link model saw, and destination, AXI ID and address from the AXI request and the address map. The specification does not order aborts that fall due together, so we take the order from the error completions. Each request is alone on its ID and R and B are always ready, so each channel returns its errors in abort order. R and B may return in either order, so the records must be a merge of the oldest reads in R order and the oldest writes in B order. After the last pop the log registers read 0 and LOG_NOT_EMPTY is clear.
+Software does not pop during the burst. The log is read once the stream has stopped, because the table may hold its records while responses arrive. It must then hold 8 records, and LOG_OVERFLOW must read 2. Tag and generation come from the request messages that the link model saw, and destination, AXI ID and address from the AXI request and the address map. The specification does not order aborts that fall due together, so we take the order from the error completions. Each request is alone on its ID and R and B are always ready, so each channel returns its errors in abort order. R and B may return in either order, so the records must be a merge of the oldest reads in R order and the oldest writes in B order. After the last pop the log registers read 0 and LOG_NOT_EMPTY is clear.
 
 .. list-table::
    :header-rows: 1
