@@ -431,19 +431,19 @@ LONG_CLASS = 1
 LONG_EPOCH_TICKS = 1000
 
 
-@cocotb.test()
-async def test_log_unsent_burst_with_tag_reuse(dut):
-    """Unsent timeouts queue their records behind a response stream while a waiting request takes their tags.
+async def tag_reuse_case(env, sent):
+    """Victim timeouts queue their records behind a response stream while a waiting request wants their tags.
 
-    Held reads in a long class use every tag but six, and VC 0 credit is
-    stopped, so six reads on their own IDs stay pending and a seventh waits
-    for a tag. Stale responses keep the response path busy from just before
-    the six time out until well after, so their records wait in the table while
-    the seventh read is allocated on the first tag they free. Every record
-    must still show its own request. Window 0 starts at address 0, so the
-    record address is the same whether it holds the AXI address or the offset.
+    Held reads in a long class use every tag but six. Six reads on their own
+    IDs then time out, unsent when VC 0 credit is stopped and sent to a silent
+    destination otherwise, and a seventh read waits for a tag. Stale responses
+    keep the response path busy from just before the six time out until well
+    after, so their records wait in the table while their tags come free,
+    unsent ones on their AXI return and sent ones on their late responses.
+    Every record must still show its own request. Window 0 starts at address
+    0, so the record address is the same whether it holds the AXI address or
+    the offset.
     """
-    env = FaultEnv(dut, seed=SEED + 406)
     await env.bring_up(windows=4)
     await env.set_thresholds(15, 15)
     await env.set_timeouts(1, [BURST_EPOCH_TICKS, LONG_EPOCH_TICKS, 105, 105])
@@ -451,23 +451,26 @@ async def test_log_unsent_burst_with_tag_reuse(dut):
     for axi_id in held_ids:
         await env.set_class(axi_id, LONG_CLASS)
     held_dest = window_dest(HELD_WINDOW)
+    victim_dest = window_dest(VICTIM_WINDOW)
     env.remote.behavior[held_dest] = Behavior(silent=True)
+    env.remote.behavior[victim_dest] = Behavior(silent=True)
 
-    # Every tag but six outstanding, the last of them spending the VC 0 credit
-    credits = env.link.tx_depth[0]
+    # Every tag but six outstanding, the last of them spending the VC 0 credit when the victims stay unsent
+    credits = 0 if sent else env.link.tx_depth[0]
     held_count = 512 - VICTIM_COUNT - credits
     for index in range(held_count):
         env.axi.read(held_ids[index % 64], (HELD_WINDOW << 30) + 0x40 * index, 0)
-    sent = await env.wait_for(lambda: len(env.remote.held.get(held_dest, [])) == held_count, 4000)
-    env.expect(sent, f"{len(env.remote.held.get(held_dest, []))} of {held_count} held reads sent")
-    await exhaust_vc0(env, HELD_WINDOW, count=credits)
+    done = await env.wait_for(lambda: len(env.remote.held.get(held_dest, [])) == held_count, 4000)
+    env.expect(done, f"{len(env.remote.held.get(held_dest, []))} of {held_count} held reads sent")
+    if not sent:
+        await exhaust_vc0(env, HELD_WINDOW, count=credits)
     free, _ = await env.tag_count()
     env.expect(free == VICTIM_COUNT, f"{free} tags free before the victims, expected {VICTIM_COUNT}")
 
     first = env.model.serial
     for index in range(VICTIM_COUNT):
         env.axi.read(10 + index, 0x10000 + 0x1000 * index + 0x40 * index, 0)
-    env.axi.read(10 + VICTIM_COUNT, 0x80000, 0)
+    env.axi.read(10 + VICTIM_COUNT, (3 << 30) + 0x80000, 0)
     issued = env.cycle
     await env.wait_for(lambda: env.model.serial - first == VICTIM_COUNT + 1, 200)
     victims = [request for queue in env.model.order.values() for request in queue
@@ -483,34 +486,63 @@ async def test_log_unsent_burst_with_tag_reuse(dut):
         env.remote.inject(env.remote.stale_copy(held[index % len(held)]), stale_start + index)
     await env.wait_for(lambda: all(request.completed for request in victims), 2 * env.model.cfg.timeout_cycles(0))
     env.expect(env.cycle < stale_start + 500, "the stale stream ended before the victims completed")
+    if sent:
+        for request in victims:
+            env.remote.release_tag(victim_dest, request.tag, env.cycle + 4)
     await env.wait_for(lambda: env.remote.idle() and env.link.rx_idle(), 1000)
     await env.cycles(40)
 
+    code = ErrCode.READ_TIMEOUT if sent else ErrCode.NOT_SENT
     for request in victims:
-        env.expect(request.code == ErrCode.NOT_SENT,
-                   f"victim id {request.axi_id} completed {ErrCode(request.code).name}, expected NOT_SENT")
+        env.expect(request.code == code,
+                   f"victim id {request.axi_id} completed {ErrCode(request.code).name}, expected {code.name}")
     count = (await env.read_reg("LOG_STATUS")) & env.reg("LOG_STATUS_COUNT_MASK")
     overflow = await env.read_reg("LOG_OVERFLOW")
     env.expect(count == VICTIM_COUNT and overflow == 0,
-               f"LOG_STATUS {count} and LOG_OVERFLOW {overflow} after {VICTIM_COUNT} unsent timeouts")
+               f"LOG_STATUS {count} and LOG_OVERFLOW {overflow} after {VICTIM_COUNT} timeouts")
     records = await env.read_log()
     order = sorted(victims, key=lambda request: request.complete_cycle)
     tags = set()
     for position, (record, request) in enumerate(zip(records, order)):
         seen = (record["id"], record["addr"], record["dest"], record["code"])
-        wanted = (request.axi_id, request.addr, window_dest(VICTIM_WINDOW), int(ErrCode.NOT_SENT))
+        wanted = (request.axi_id, request.addr, victim_dest, int(code))
         env.expect(seen == wanted, f"record {position} holds id, address, destination and code {seen}, "
                                    f"expected {wanted}")
-        env.expect(record["gen"] == (gens[record["tag"]] + 1) % 16,
-                   f"record {position} has tag {record['tag']} gen {record['gen']}, "
-                   f"the tag was last sent with gen {gens[record['tag']]}")
+        if sent:
+            env.expect((record["tag"], record["gen"]) == (request.tag, request.gen),
+                       f"record {position} has tag {record['tag']} gen {record['gen']}, "
+                       f"sent as {request.tag} {request.gen}")
+        else:
+            env.expect(record["gen"] == (gens[record["tag"]] + 1) % 16,
+                       f"record {position} has tag {record['tag']} gen {record['gen']}, "
+                       f"the tag was last sent with gen {gens[record['tag']]}")
         tags.add(record["tag"])
     env.expect(len(tags) == len(records), f"records repeat a tag: {records}")
 
-    # Credit back: the waiting read goes out, on one of the victims' tags
+    # The waiting read goes out on one of the victims' tags
     env.link.starve = [False, False]
     await env.wait_for(lambda: waiting.send_cycle is not None, 2000)
     env.expect(waiting.tag in tags, f"the waiting read went out on tag {waiting.tag}, not on a victim's tag {tags}")
+    env.log.info("victims completed by cycle %d, stale stream until %d, waiting read sent at %s",
+                 max(request.complete_cycle for request in victims), stale_start + 600, waiting.send_cycle)
+    if sent:
+        late = await env.counter("CNT_RSP_LATE")
+        env.expect(late == VICTIM_COUNT, f"CNT_RSP_LATE {late}, expected {VICTIM_COUNT} late releases")
     env.remote.release_held(held_dest, env.cycle + 4)
+    env.remote.release_held(victim_dest, env.cycle + 4)
     await env.finish(check_counters=False)
     env.check_findings()
+
+
+@cocotb.test()
+async def test_log_unsent_burst_with_tag_reuse(dut):
+    """Unsent timeouts keep their own records while a waiting read is allocated on their tags."""
+    env = FaultEnv(dut, seed=SEED + 406)
+    await tag_reuse_case(env, sent=False)
+
+
+@cocotb.test()
+async def test_log_late_release_with_tag_reuse(dut):
+    """Sent timeouts whose late responses release their tags while the records still wait keep their own records."""
+    env = FaultEnv(dut, seed=SEED + 407)
+    await tag_reuse_case(env, sent=True)
