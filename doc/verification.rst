@@ -212,7 +212,10 @@ Software does not pop during the burst. The log is read once the stream has stop
      - the same, with READ_TIMEOUT and WRITE_UNKNOWN records
    * - ``test_log_unsent_burst_with_tag_reuse``
      - held reads in a class with a long epoch take every tag but six and VC 0 credit stops, six reads time out unsent while stale responses arrive every cycle, and a seventh read waits for a tag
-     - NOT_SENT records keep their own ID and address although the waiting read is allocated on a tag whose record is still queued
+     - NOT_SENT records keep their own ID and address although their tags come free while the records are queued, and the waiting read then takes one of them
+   * - ``test_log_late_release_with_tag_reuse``
+     - the same with the six reads sent to a silent destination, whose late responses arrive among the stale ones once the timeouts have returned on AXI
+     - READ_TIMEOUT records keep their own request although a late response frees the tag while the record is queued
    * - ``test_drain_answer_dropped_count``
      - an answer with the marker number of no drain in flight, then the right answer and a copy of it 4 cycles later, then an answer that arrives after its drain timed out (DRAIN_TIMEOUT 600), then ``CNT_CLEAR`` and an answered drain
      - ``CNT_DRAIN_DROPPED`` counts every dropped answer and never a correct one, a dropped answer changes neither the drain nor the quarantine, ``CNT_CLEAR`` clears the count
