@@ -106,11 +106,15 @@ The R engine returns one 64 B read per cycle, on a single ID and on many. While 
 Timeouts
 --------
 
-A global timebase ticks every TIMEBASE_DIV cycles. Each of the four classes has a 6-bit epoch counter that advances every EPOCH_TICKS ticks, so its epoch is E = EPOCH_TICKS x TIMEBASE_DIV cycles and its timeout is T = 32E. No counter per entry runs. Each timer entry stores the issue epoch, and the sweep reads the timer RAM one word of eight entries per cycle. An entry that is live and 33 or more epochs old is due, because age 33 means more than 32E = T has passed. The sweep never stalls. It sets due entries in an expired map, and two lanes, one for reads and one for writes, take one abort each per cycle to the table. The maps are masked every cycle with the table's live and quarantined vectors, so a mark on a tag that was answered or released is gone before the tag can be reused.
+A global timebase ticks every TIMEBASE_DIV cycles. Each of the four classes has a 6-bit epoch counter that advances every EPOCH_TICKS ticks, so its epoch is E = EPOCH_TICKS x TIMEBASE_DIV cycles and its timeout is T = 32E. No counter per entry runs. Each timer entry stores the issue epoch, and the sweep reads the timer RAM one word of eight entries per cycle. An entry that is live and 33 or more epochs old is due, because age 33 means more than 32E = T has passed. The sweep never stalls. A word read in one cycle is judged in the next, and its due entries are registered and set into an expired map in the cycle after that. Two lanes, one for reads and one for writes, take one abort each per cycle from the map to the table.
+
+A mark must never outlive its request, because the table would apply it to the next request on the tag. We keep a mark only while its tag is live (quarantined, for a release walk) in the judge cycle, in the cycle it enters the map and in every cycle it stays there, and a lane takes only a tag that is live in the cycle it is offered and in the cycle it reaches the table. Between two requests a tag is free for at least one cycle, so a state that holds over two cycles in a row belongs to one request. For example, if a due tag is answered in its judge cycle and reallocated in the next, the registered mark meets the free cycle when it enters the map and is dropped.
+
+The timer RAM returns the old word when it is written in the cycle it is read, so an allocation in the read cycle is forwarded into the judge stage. An allocation in the judge cycle needs no forwarding, because its tag is free in that cycle and its old entry is masked.
 
 At the smallest T (E = 105 cycles, T = 3,360 cycles, 1.25T = 4,200) an entry is found by 33E + 64 = 3,529 cycles after issue, and its error then waits only for the error beats of other aborted reads, which the read-beat reservation bounds to 512. The sweep runs only while a tag is live or a walk is pending, so the timer RAM sits still when traffic does.
 
-The sweep also runs destination walks. Up to four destinations join a pass at word 0 and leave it at its end. An abort walk aborts every live entry of its destination, and a release walk releases every QUARANTINED one.
+The sweep also runs destination walks. Up to four destinations join a pass at word 0 and leave it at its end. An abort walk aborts every live entry of its destination, and a release walk releases every QUARANTINED one. A walk sees every entry allocated up to the cycle in which its word is read. Its hits pass through the same mark stage as due entries, and the walk reports done only once its last word has left the stage and its map is empty.
 
 Destination health
 ------------------

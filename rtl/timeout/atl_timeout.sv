@@ -1,9 +1,9 @@
 // Timeout engine. Allocation stamps each tag's timer entry with its class's
 // current epoch, and a sweep reads one timer word per cycle while any tag is
-// live or a walk is queued, marking due entries in an expired map and walk
-// hits in per-walk maps. Two lanes (reads, writes) drain the maps into the
-// table one event per cycle each. Every map is ANDed with the table's live or
-// quarantined vector each cycle, so a mark dies with its request.
+// live or a walk is queued. The word is judged the next cycle and its due
+// entries and walk hits are registered, then set into the expired map and
+// the per-walk maps a cycle later. Two lanes (reads, writes) drain the maps
+// into the table one event per cycle each.
 module atl_timeout #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST,
@@ -141,7 +141,9 @@ module atl_timeout #(
   end
 
   // The RAM returns the old word on a same-cycle write, so we keep the new
-  // entry and merge it below.
+  // entry and merge it below. An allocation one cycle later, while the word
+  // is judged, needs no merge because its tag is not live in that cycle and
+  // the judge mask drops whatever the old entry says.
   always_ff @(posedge clk) begin
     if (sweep_run && alloc.valid && (alloc_word == sweep_word)) begin
       forward_slot_q  <= alloc_slot;
@@ -164,9 +166,6 @@ module atl_timeout #(
       if (forward_q && (forward_slot_q == ENTRY_IDX_W'(i))) begin
         word_entry[i] = forward_entry_q;
       end
-      if (alloc.valid && (alloc_word == read_word_q) && (alloc_slot == ENTRY_IDX_W'(i))) begin
-        word_entry[i] = alloc_entry;
-      end
     end
 
     assign entry_age[i] = epoch[word_entry[i].tclass] - word_entry[i].issue;
@@ -177,7 +176,59 @@ module atl_timeout #(
     end
   end
 
-  // Marks from this word
+  // Mark stage
+  //
+  // A mark is kept only if its tag is live (quarantined, for a release walk)
+  // both in the judge cycle and in the cycle it is set into a map. A tag
+  // always spends a cycle free between two requests, so the two checks see
+  // one owner, and an entry judged while its tag is being reallocated never
+  // marks the new request.
+  logic [ENTRIES_PER_WORD-1:0]                       word_live;
+  logic [ENTRIES_PER_WORD-1:0]                       word_quarantined;
+  logic                                              mark_valid_q;
+  logic [          WORD_W-1:0]                       mark_word_q;
+  logic [ENTRIES_PER_WORD-1:0]                       mark_due_q;
+  logic [       NUM_WALKS-1:0][ENTRIES_PER_WORD-1:0] mark_walk_q;
+  logic [       NUM_WALKS-1:0]                       mark_walk_pending;
+
+  assign word_live        = tagstate.live[{read_word_q, ENTRY_IDX_W'(0)}+:ENTRIES_PER_WORD];
+  assign word_quarantined = tagstate.quarantined[{read_word_q, ENTRY_IDX_W'(0)}+:ENTRIES_PER_WORD];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_valid_q <= 1'b0;
+    end else if (read_valid_q || mark_valid_q) begin
+      mark_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      mark_word_q <= read_word_q;
+      mark_due_q  <= entry_due & word_live;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_WALKS; s++) begin : g_mark_walk
+    logic [ENTRIES_PER_WORD-1:0] word_keep;
+    logic [ENTRIES_PER_WORD-1:0] word_hit;
+
+    assign word_keep = (walk_kind[s] == WALK_RELEASE) ? word_quarantined : word_live;
+
+    for (genvar i = 0; i < ENTRIES_PER_WORD; i++) begin : g_hit
+      assign word_hit[i] = entry_walk_hit[i][s];
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_valid_q) begin
+        mark_walk_q[s] <= word_hit & word_keep;
+      end
+    end
+
+    assign mark_walk_pending[s] = mark_valid_q & (|mark_walk_q[s]);
+  end
+
+  // Marks from the stage
   logic [ NUM_TAGS-1:0]               expired_set;
   logic [NUM_WALKS-1:0][NUM_TAGS-1:0] walk_set;
 
@@ -185,9 +236,9 @@ module atl_timeout #(
     expired_set = '0;
     walk_set    = '0;
     for (int i = 0; i < ENTRIES_PER_WORD; i++) begin
-      expired_set[{read_word_q, ENTRY_IDX_W'(i)}] = entry_due[i];
+      expired_set[{mark_word_q, ENTRY_IDX_W'(i)}] = mark_valid_q & mark_due_q[i];
       for (int s = 0; s < NUM_WALKS; s++) begin
-        walk_set[s][{read_word_q, ENTRY_IDX_W'(i)}] = entry_walk_hit[i][s];
+        walk_set[s][{mark_word_q, ENTRY_IDX_W'(i)}] = mark_valid_q & mark_walk_q[s][i];
       end
     end
   end
@@ -248,12 +299,15 @@ module atl_timeout #(
     end
   end
 
-  assign candidates = expired_q | walk_abort_any | walk_release_any;
+  // Only tags still in their marked state are offered, so a lane never holds
+  // a tag whose request ended in the cycle before the offer
+  assign candidates = ((expired_q | walk_abort_any) & tagstate.live) |
+      (walk_release_any & tagstate.quarantined);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expired_q <= '0;
-    end else if (read_valid_q || (|expired_q)) begin
+    end else if (mark_valid_q || (|expired_q)) begin
       expired_q <= (expired_q | expired_set) & tagstate.live & ~emit_clear;
     end
   end
@@ -266,7 +320,7 @@ module atl_timeout #(
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         walk_map_q[s] <= '0;
-      end else if (read_valid_q || (|walk_map_q[s])) begin
+      end else if (mark_valid_q || (|walk_map_q[s])) begin
         walk_map_q[s] <= (walk_map_q[s] | walk_set[s]) & walk_keep & ~emit_clear;
       end
     end
@@ -448,7 +502,7 @@ module atl_timeout #(
     assign walk_sweeping[s]  = read_valid_q & ((walk_phase[s] == WALK_PASS) |
                                               ((walk_phase[s] == WALK_WAIT) & pass_start));
     assign walk_map_empty[s] = ~|walk_map_q[s];
-    assign walk_finished[s] = (walk_phase[s] == WALK_END) & walk_map_empty[s];
+    assign walk_finished[s]  = (walk_phase[s] == WALK_END) & walk_map_empty[s] & ~mark_walk_pending[s];
   end
 
   always_comb begin

@@ -351,6 +351,178 @@ async def test_marks_cleared(dut):
                                             if event["tag"] == tag), bench.entries[tag])
 
 
+def sweep_word_now(bench):
+    """Word read by the sweep in the cycle just stepped."""
+    assert int(bench.dut.u_dut.sweep_run.value) == 1, "sweep not running"
+    return int(bench.dut.u_dut.sweep_word.value)
+
+
+def next_read_cycle(bench, word, lead=8):
+    """First cycle at least lead cycles ahead in which the sweep reads word.
+
+    The sweep moves one word per cycle while it runs, so the cycle follows
+    from the word read in the cycle just stepped.
+    """
+    current = bench.cycle - 1
+    ahead = (word - sweep_word_now(bench)) % WORDS
+    while ahead < lead:
+        ahead += WORDS
+    return current + ahead
+
+
+async def run_schedule(bench, actions, probes=None):
+    """Steps through cycles that have actions before them or probes after them."""
+    probes = probes or {}
+    last = max(list(actions) + list(probes))
+    while bench.cycle <= last:
+        for action in actions.get(bench.cycle, ()):
+            action()
+        cycle = bench.cycle
+        await bench.step()
+        for probe in probes.get(cycle, ()):
+            probe()
+
+
+@cocotb.test()
+async def test_allocation_around_read(dut):
+    """Reuse of a tag one cycle before, in and after the cycle the sweep reads
+    its word, and in the mark cycle. The new request is never judged by the
+    old entry, and a walk in its pass sees an allocation made by the read."""
+    bench = Bench(dut, seed=31)
+    epoch = 105
+    await bench.start(timebase_div=1, epoch_ticks=(epoch,) * 4)
+    keeper = 0
+    bench.accept = lambda lane, tag, kind: tag != keeper
+    bench.allocate(keeper, 0, 0, 1, 0)
+    await bench.step()
+
+    # Old entries, far overdue by the time their tags return. The walk's tags
+    # sit four words apart so that no two allocations fall in one cycle.
+    offsets = (-1, 0, 1, 2)
+    timer_tags = [8 * (10 + index) + (index % 8) for index in range(16)]
+    walk_tags = [8 * (26 + 4 * index) + (index % 8) for index in range(8)]
+    tags = timer_tags + walk_tags
+    for tag in tags:
+        bench.allocate(tag, tag & 1, 1, 50, 0)
+        await bench.step()
+    for tag in tags:
+        bench.claim(tag)
+    await bench.step()
+    await bench.run(35 * epoch)
+
+    # Timeout reuse, one tag per offset and pass
+    reuse = {}
+    for index, tag in enumerate(timer_tags):
+        offset = offsets[index % 4]
+        read = next_read_cycle(bench, tag // 8)
+        await run_schedule(bench, {read + offset: [
+            lambda tag=tag: bench.allocate(tag, tag & 1, 2, 60, 0)]})
+        reuse[tag] = (read + offset, offset)
+
+    # Walk reuse: tags of dest 61 allocated around their read while an abort
+    # walk of 61 is in its pass
+    bench.request_walk(61, WALK_ABORT)
+    await bench.step()
+    while int(dut.u_dut.walk_phase.value) & 3 != 2 or sweep_word_now(bench) > 4:
+        await bench.step()
+    walk_reuse = {}
+    actions = {}
+    for index, tag in enumerate(walk_tags):
+        offset = offsets[index % 4]
+        read = next_read_cycle(bench, tag // 8, lead=2)
+        assert read - bench.cycle < WORDS - 8, "walk pass would end first"
+        actions.setdefault(read + offset, []).append(
+            lambda tag=tag: bench.allocate(tag, tag & 1, 0, 61, 0))
+        walk_reuse[tag] = (read + offset, offset)
+    await run_schedule(bench, actions)
+    while not bench.dones:
+        await bench.step()
+    await bench.run(34 * epoch + 300)
+
+    for tag, (cycle, offset) in reuse.items():
+        entry = bench.entries[tag]
+        assert entry.cycle == cycle
+        events = [event for event in bench.events if event["tag"] == tag and event["cycle"] > cycle]
+        assert len(events) == 1, f"tag {tag} reused at offset {offset}: {events}"
+        assert events[0]["accepted"] and events[0]["kind"] == ABORT_TIMEOUT
+        check_timeout_event(bench, events[0], entry)
+    done_cycle = bench.dones[0]["cycle"]
+    for tag, (cycle, offset) in walk_reuse.items():
+        events = [event for event in bench.events
+                  if event["tag"] == tag and event["cycle"] > cycle and event["accepted"]]
+        assert len(events) == 1, f"tag {tag} reused at offset {offset}: {events}"
+        if offset <= 0:
+            assert events[0]["kind"] == ABORT_DEST and events[0]["cycle"] < done_cycle, \
+                f"walk missed tag {tag} allocated at offset {offset} from its read"
+        elif events[0]["kind"] == ABORT_TIMEOUT:
+            check_timeout_event(bench, events[0], bench.entries[tag])
+
+
+@cocotb.test()
+async def test_mark_reuse_window(dut):
+    """A due tag whose request ends one cycle before, in, or one or two cycles
+    after the cycle its word is judged, and whose tag is reallocated the next
+    cycle. The old mark never reaches the new request."""
+    bench = Bench(dut, seed=33)
+    epoch = 105
+    await bench.start(timebase_div=1, epoch_ticks=(epoch,) * 4)
+    refused = {0}
+    bench.accept = lambda lane, tag, kind: tag not in refused
+    bench.allocate(0, 0, 0, 1, 0)
+    await bench.step()
+
+    # Due tags on words 20, 30, 40 and 50, refused so they are marked again
+    # on every pass
+    cases = {-1: 8 * 20 + 3, 0: 8 * 30 + 7, 1: 8 * 40 + 0, 2: 8 * 50 + 5}
+    for tag in cases.values():
+        bench.allocate(tag, tag & 1, 1, 70, 0)
+        refused.add(tag)
+        await bench.step()
+    await bench.run(34 * epoch)
+
+    seen = {}
+    reuse = {}
+    for offset, tag in cases.items():
+        word = tag // 8
+        slot = tag % 8
+        judge = next_read_cycle(bench, word) + 1
+
+        def stage_bit(word=word, slot=slot):
+            return (int(bench.dut.u_dut.mark_valid_q.value)
+                    and int(bench.dut.u_dut.mark_word_q.value) == word
+                    and (int(bench.dut.u_dut.mark_due_q.value) >> slot) & 1)
+
+        def claim(tag=tag):
+            bench.claim(tag)
+            refused.discard(tag)
+
+        probes = {
+            judge + 1: [lambda tag=tag, bit=stage_bit: seen.__setitem__((tag, "stage"), bit())],
+            judge + 2: [lambda tag=tag: seen.__setitem__(
+                (tag, "map"), (int(bench.dut.u_dut.expired_q.value) >> tag) & 1)],
+        }
+        await run_schedule(bench, {
+            judge + offset: [claim],
+            judge + offset + 1: [lambda tag=tag: bench.allocate(tag, 1, 3, 71, 1)],
+        }, probes)
+        reuse[tag] = (judge + offset, judge + offset + 1)
+    await bench.run(34 * epoch + 300)
+
+    # The cases must have hit the window they name
+    assert not seen[(cases[-1], "stage")], "judge mask let the old mark into the stage"
+    assert seen[(cases[0], "stage")], "no old mark in the stage at offset 0"
+    assert seen[(cases[1], "stage")], "no old mark in the stage at offset 1"
+    assert seen[(cases[2], "map")], "no old mark in the map at offset 2"
+
+    for offset, tag in cases.items():
+        claimed, allocated = reuse[tag]
+        events = [event for event in bench.events if event["tag"] == tag and event["cycle"] > claimed]
+        assert len(events) == 1, f"offset {offset}, tag {tag}: {events}"
+        assert events[0]["accepted"] and events[0]["write"] == 1 and events[0]["lane"] == 1
+        assert bench.entries[tag].cycle == allocated
+        check_timeout_event(bench, events[0], bench.entries[tag])
+
+
 async def run_walks(dut, bench, requests, extra_cycles=600):
     expected = {}
     for dest, kind in requests:
