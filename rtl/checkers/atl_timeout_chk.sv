@@ -25,6 +25,10 @@ module atl_timeout_chk #(
     input logic                                                                  wr_write,
     input logic                                                                  walk_queued,
     input logic                                                                  ram_rd_en,
+    input logic                                                                  ram_wr_en,
+    input logic                 [              WORD_W-1:0]                       ram_wr_addr,
+    input logic                 [ENTRIES_PER_WORD*ENTRY_W-1:0]                   ram_wr_data,
+    input logic                 [ENTRIES_PER_WORD*ENTRY_W-1:0]                   ram_wr_mask,
     input logic                                                                  alloc_valid,
     input logic                 [               TAG_W-1:0]                       alloc_tag,
     input logic                 [             ENTRY_W-1:0]                       alloc_entry,
@@ -145,6 +149,10 @@ module atl_timeout_chk #(
   assert property (ram_rd_en && alloc_valid && (alloc_tag[TAG_W-1:3] == sweep_word) |=>
       read_valid && (read_word == $past(sweep_word)));
 
+  // Timer RAM inputs hold still without an allocation
+  a_wr_bus_still :
+  assert property (!ram_wr_en |-> ram_wr_addr == '0 && ram_wr_data == '0 && ram_wr_mask == '0);
+
   // Sweep still when idle
   a_sweep_idle :
   assert property (!any_live && !walk_queued |-> !ram_rd_en);
@@ -194,6 +202,10 @@ bind atl_timeout atl_timeout_chk #(
     .wr_write        (abort_wr.write),
     .walk_queued     (walk_queued),
     .ram_rd_en       (sweep_run),
+    .ram_wr_en       (alloc.valid),
+    .ram_wr_addr     (timer_wr_addr),
+    .ram_wr_data     (timer_wr_data),
+    .ram_wr_mask     (alloc_mask),
     .alloc_valid     (alloc.valid),
     .alloc_tag       (alloc.tag),
     .alloc_entry     (alloc_entry),

@@ -82,19 +82,27 @@ module atl_timeout #(
   assign timebase.tick = tick;
 
   // Timer entry written at allocation
+  //
+  // The write port is forced to zero outside allocations. The issue epoch
+  // would otherwise follow the epoch counters across the wide write bus
+  // while the block is idle.
   logic         [     WORD_W-1:0] alloc_word;
   logic         [ENTRY_IDX_W-1:0] alloc_slot;
   timer_entry_t                   alloc_entry;
   logic         [      RAM_W-1:0] alloc_mask;
+  logic         [     WORD_W-1:0] timer_wr_addr;
+  logic         [      RAM_W-1:0] timer_wr_data;
 
   assign alloc_word         = alloc.tag[TAG_W-1:ENTRY_IDX_W];
   assign alloc_slot         = alloc.tag[ENTRY_IDX_W-1:0];
-  assign alloc_entry.issue  = epoch[alloc.tclass];
+  assign alloc_entry.issue  = alloc.valid ? epoch[alloc.tclass] : '0;
   assign alloc_entry.tclass = alloc.tclass;
   assign alloc_entry.dest   = alloc.dest;
   assign alloc_entry.write  = alloc.write;
   assign alloc_entry.len    = alloc.len;
-  assign alloc_mask         = RAM_W'({ENTRY_W{1'b1}}) << (alloc_slot * ENTRY_W);
+  assign alloc_mask         = alloc.valid ? RAM_W'({ENTRY_W{1'b1}}) << (alloc_slot * ENTRY_W) : '0;
+  assign timer_wr_addr      = alloc.valid ? alloc_word : '0;
+  assign timer_wr_data      = {ENTRIES_PER_WORD{alloc_entry}} & alloc_mask;
 
   // Sweep read
   logic                           sweep_run;
@@ -119,8 +127,8 @@ module atl_timeout #(
       .rd_addr(sweep_word),
       .rd_data(ram_rd_data),
       .wr_en  (alloc.valid),
-      .wr_addr(alloc_word),
-      .wr_data({ENTRIES_PER_WORD{alloc_entry}}),
+      .wr_addr(timer_wr_addr),
+      .wr_data(timer_wr_data),
       .wr_mask(alloc_mask)
   );
 
