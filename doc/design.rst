@@ -110,7 +110,7 @@ A global timebase ticks every TIMEBASE_DIV cycles. Each of the four classes has 
 
 A mark must never outlive its request, because the table would apply it to the next request on the tag. We keep a mark only while its tag is live (quarantined, for a release walk) in the judge cycle, in the cycle it enters the map and in every cycle it stays there, and a lane takes only a tag that is live in the cycle it is offered and in the cycle it reaches the table. Between two requests a tag is free for at least one cycle, so a state that holds over two cycles in a row belongs to one request. For example, if a due tag is answered in its judge cycle and reallocated in the next, the registered mark meets the free cycle when it enters the map and is dropped.
 
-The timer RAM returns the old word when it is written in the cycle it is read, so an allocation in the read cycle is forwarded into the judge stage. An allocation in the judge cycle needs no forwarding, because its tag is free in that cycle and its old entry is masked. The RAM's write data, address and mask are held at zero outside allocations, so the wide write bus sits still while the block is idle.
+An allocation is registered for a cycle before it is written to the timer RAM, so the RAM's write port moves only when a tag is allocated and sits still while the block is idle. The RAM returns the old word when it is written in the cycle it is read. An allocation made one cycle before the read or in the read cycle is therefore forwarded from the write register into the judge stage. An allocation in the judge cycle needs no forwarding, because its tag is free in that cycle and its old entry is masked.
 
 At the smallest T (E = 105 cycles, T = 3,360 cycles, 1.25T = 4,200) an entry is found by 33E + 64 = 3,529 cycles after issue, and its error then waits only for the error beats of other aborted reads, which the read-beat reservation bounds to 512. The sweep runs only while a tag is live or a walk is pending, so the timer RAM sits still when traffic does.
 

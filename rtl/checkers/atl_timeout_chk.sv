@@ -31,7 +31,10 @@ module atl_timeout_chk #(
     input logic                 [ENTRIES_PER_WORD*ENTRY_W-1:0]                   ram_wr_mask,
     input logic                                                                  alloc_valid,
     input logic                 [               TAG_W-1:0]                       alloc_tag,
-    input logic                 [             ENTRY_W-1:0]                       alloc_entry,
+    input logic                                                                  alloc_write,
+    input logic                 [      atl_pkg::LEN_W-1:0]                       alloc_len,
+    input logic                 [              DEST_W-1:0]                       alloc_dest,
+    input logic                 [    atl_pkg::CLASS_W-1:0]                       alloc_tclass,
     input logic                 [              WORD_W-1:0]                       sweep_word,
     input logic                                                                  read_valid,
     input logic                 [              WORD_W-1:0]                       read_word,
@@ -82,12 +85,12 @@ module atl_timeout_chk #(
     end
   end
 
-  // Timer contents as allocation wrote them
+  // Timer entries as allocation made them
   logic [ENTRY_W-1:0] written[NUM_TAGS];
 
   always_ff @(posedge clk) begin
     if (alloc_valid) begin
-      written[alloc_tag] <= alloc_entry;
+      written[alloc_tag] <= {epoch[alloc_tclass], alloc_tclass, alloc_dest, alloc_write, alloc_len};
     end
   end
 
@@ -149,9 +152,10 @@ module atl_timeout_chk #(
   assert property (ram_rd_en && alloc_valid && (alloc_tag[TAG_W-1:3] == sweep_word) |=>
       read_valid && (read_word == $past(sweep_word)));
 
-  // Timer RAM inputs hold still without an allocation
+  // Timer RAM write port moves only to write
   a_wr_bus_still :
-  assert property (!ram_wr_en |-> ram_wr_addr == '0 && ram_wr_data == '0 && ram_wr_mask == '0);
+  assert property ($past(rst_n) && !ram_wr_en |->
+      $stable(ram_wr_addr) && $stable(ram_wr_data) && $stable(ram_wr_mask));
 
   // Sweep still when idle
   a_sweep_idle :
@@ -202,13 +206,16 @@ bind atl_timeout atl_timeout_chk #(
     .wr_write        (abort_wr.write),
     .walk_queued     (walk_queued),
     .ram_rd_en       (sweep_run),
-    .ram_wr_en       (alloc.valid),
-    .ram_wr_addr     (timer_wr_addr),
-    .ram_wr_data     (timer_wr_data),
-    .ram_wr_mask     (alloc_mask),
+    .ram_wr_en       (u_timer_ram.wr_en),
+    .ram_wr_addr     (u_timer_ram.wr_addr),
+    .ram_wr_data     (u_timer_ram.wr_data),
+    .ram_wr_mask     (u_timer_ram.wr_mask),
     .alloc_valid     (alloc.valid),
     .alloc_tag       (alloc.tag),
-    .alloc_entry     (alloc_entry),
+    .alloc_write     (alloc.write),
+    .alloc_len       (alloc.len),
+    .alloc_dest      (alloc.dest),
+    .alloc_tclass    (alloc.tclass),
     .sweep_word      (sweep_word),
     .read_valid      (read_valid_q),
     .read_word       (read_word_q),

@@ -81,28 +81,42 @@ module atl_timeout #(
 
   assign timebase.tick = tick;
 
-  // Timer entry written at allocation
+  // Timer write stage
   //
-  // The write port is forced to zero outside allocations. The issue epoch
-  // would otherwise follow the epoch counters across the wide write bus
-  // while the block is idle.
+  // The allocation is registered before the RAM, so the RAM's write port
+  // moves only when a tag is allocated and never follows the epoch counters.
   logic         [     WORD_W-1:0] alloc_word;
   logic         [ENTRY_IDX_W-1:0] alloc_slot;
-  timer_entry_t                   alloc_entry;
-  logic         [      RAM_W-1:0] alloc_mask;
-  logic         [     WORD_W-1:0] timer_wr_addr;
-  logic         [      RAM_W-1:0] timer_wr_data;
+  logic                           write_valid_q;
+  logic         [     WORD_W-1:0] write_word_q;
+  logic         [ENTRY_IDX_W-1:0] write_slot_q;
+  timer_entry_t                   write_entry_q;
+  logic         [      RAM_W-1:0] write_mask;
 
-  assign alloc_word         = alloc.tag[TAG_W-1:ENTRY_IDX_W];
-  assign alloc_slot         = alloc.tag[ENTRY_IDX_W-1:0];
-  assign alloc_entry.issue  = alloc.valid ? epoch[alloc.tclass] : '0;
-  assign alloc_entry.tclass = alloc.tclass;
-  assign alloc_entry.dest   = alloc.dest;
-  assign alloc_entry.write  = alloc.write;
-  assign alloc_entry.len    = alloc.len;
-  assign alloc_mask         = alloc.valid ? RAM_W'({ENTRY_W{1'b1}}) << (alloc_slot * ENTRY_W) : '0;
-  assign timer_wr_addr      = alloc.valid ? alloc_word : '0;
-  assign timer_wr_data      = {ENTRIES_PER_WORD{alloc_entry}} & alloc_mask;
+  assign alloc_word = alloc.tag[TAG_W-1:ENTRY_IDX_W];
+  assign alloc_slot = alloc.tag[ENTRY_IDX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else if (alloc.valid || write_valid_q) begin
+      write_valid_q <= alloc.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc.valid) begin
+      write_word_q         <= alloc_word;
+      write_slot_q         <= alloc_slot;
+      write_entry_q.issue  <= epoch[alloc.tclass];
+      write_entry_q.tclass <= alloc.tclass;
+      write_entry_q.dest   <= alloc.dest;
+      write_entry_q.write  <= alloc.write;
+      write_entry_q.len    <= alloc.len;
+    end
+  end
+
+  assign write_mask = RAM_W'({ENTRY_W{1'b1}}) << (write_slot_q * ENTRY_W);
 
   // Sweep read
   logic                           sweep_run;
@@ -126,10 +140,10 @@ module atl_timeout #(
       .rd_en  (sweep_run),
       .rd_addr(sweep_word),
       .rd_data(ram_rd_data),
-      .wr_en  (alloc.valid),
-      .wr_addr(timer_wr_addr),
-      .wr_data(timer_wr_data),
-      .wr_mask(alloc_mask)
+      .wr_en  (write_valid_q),
+      .wr_addr(write_word_q),
+      .wr_data({ENTRIES_PER_WORD{write_entry_q}}),
+      .wr_mask(write_mask)
   );
 
   always_ff @(posedge clk) begin
@@ -140,7 +154,7 @@ module atl_timeout #(
       forward_q    <= 1'b0;
     end else if (sweep_run || read_valid_q) begin
       read_valid_q <= sweep_run;
-      forward_q    <= sweep_run & alloc.valid & (alloc_word == sweep_word);
+      forward_q    <= sweep_run & write_valid_q & (write_word_q == sweep_word);
       if (sweep_run) begin
         sweep_word  <= sweep_word + 1'b1;
         read_word_q <= sweep_word;
@@ -148,14 +162,18 @@ module atl_timeout #(
     end
   end
 
-  // The RAM returns the old word on a same-cycle write, so we keep the new
-  // entry and merge it below. An allocation one cycle later, while the word
-  // is judged, needs no merge because its tag is not live in that cycle and
-  // the judge mask drops whatever the old entry says.
+  // Forwarding into the judge stage
+  //
+  // The RAM returns the old word while that word is written. An allocation
+  // one cycle before the read is being written as the word is read, so we
+  // keep its entry here. One made in the read cycle is still in the write
+  // stage while the word is judged and is merged from there. One made in
+  // the judge cycle needs no merge, because its tag is free in that cycle
+  // and the judge mask drops whatever the old entry says.
   always_ff @(posedge clk) begin
-    if (sweep_run && alloc.valid && (alloc_word == sweep_word)) begin
-      forward_slot_q  <= alloc_slot;
-      forward_entry_q <= alloc_entry;
+    if (sweep_run && write_valid_q && (write_word_q == sweep_word)) begin
+      forward_slot_q  <= write_slot_q;
+      forward_entry_q <= write_entry_q;
     end
   end
 
@@ -173,6 +191,9 @@ module atl_timeout #(
       word_entry[i] = ram_rd_data[i*ENTRY_W+:ENTRY_W];
       if (forward_q && (forward_slot_q == ENTRY_IDX_W'(i))) begin
         word_entry[i] = forward_entry_q;
+      end
+      if (write_valid_q && (write_word_q == read_word_q) && (write_slot_q == ENTRY_IDX_W'(i))) begin
+        word_entry[i] = write_entry_q;
       end
     end
 

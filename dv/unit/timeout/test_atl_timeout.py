@@ -385,9 +385,10 @@ async def run_schedule(bench, actions, probes=None):
 
 @cocotb.test()
 async def test_allocation_around_read(dut):
-    """Reuse of a tag one cycle before, in and after the cycle the sweep reads
-    its word, and in the mark cycle. The new request is never judged by the
-    old entry, and a walk in its pass sees an allocation made by the read."""
+    """Reuse of a tag two cycles and one cycle before the cycle the sweep
+    reads its word, in it, and one and two cycles after. The new request is
+    never judged by the old entry, and a walk in its pass sees every
+    allocation made up to the read."""
     bench = Bench(dut, seed=31)
     epoch = 105
     await bench.start(timebase_div=1, epoch_ticks=(epoch,) * 4)
@@ -397,10 +398,10 @@ async def test_allocation_around_read(dut):
     await bench.step()
 
     # Old entries, far overdue by the time their tags return. The walk's tags
-    # sit four words apart so that no two allocations fall in one cycle.
-    offsets = (-1, 0, 1, 2)
-    timer_tags = [8 * (10 + index) + (index % 8) for index in range(16)]
-    walk_tags = [8 * (26 + 4 * index) + (index % 8) for index in range(8)]
+    # sit five words apart so that no two allocations fall in one cycle.
+    offsets = (-2, -1, 0, 1, 2)
+    timer_tags = [8 * (10 + index) + (index % 8) for index in range(20)]
+    walk_tags = [8 * (8 + 5 * index) + (index + 1) % 8 for index in range(10)]
     tags = timer_tags + walk_tags
     for tag in tags:
         bench.allocate(tag, tag & 1, 1, 50, 0)
@@ -413,7 +414,7 @@ async def test_allocation_around_read(dut):
     # Timeout reuse, one tag per offset and pass
     reuse = {}
     for index, tag in enumerate(timer_tags):
-        offset = offsets[index % 4]
+        offset = offsets[index % len(offsets)]
         read = next_read_cycle(bench, tag // 8)
         await run_schedule(bench, {read + offset: [
             lambda tag=tag: bench.allocate(tag, tag & 1, 2, 60, 0)]})
@@ -428,8 +429,8 @@ async def test_allocation_around_read(dut):
     walk_reuse = {}
     actions = {}
     for index, tag in enumerate(walk_tags):
-        offset = offsets[index % 4]
-        read = next_read_cycle(bench, tag // 8, lead=2)
+        offset = offsets[index % len(offsets)]
+        read = next_read_cycle(bench, tag // 8, lead=3)
         assert read - bench.cycle < WORDS - 8, "walk pass would end first"
         actions.setdefault(read + offset, []).append(
             lambda tag=tag: bench.allocate(tag, tag & 1, 0, 61, 0))
