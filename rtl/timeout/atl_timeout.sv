@@ -119,16 +119,16 @@ module atl_timeout #(
   assign write_mask = RAM_W'({ENTRY_W{1'b1}}) << (write_slot_q * ENTRY_W);
 
   // Sweep read
-  logic                           sweep_run;
-  logic         [     WORD_W-1:0] sweep_word;
-  logic         [      RAM_W-1:0] ram_rd_data;
-  logic                           read_valid_q;
-  logic         [     WORD_W-1:0] read_word_q;
-  logic                           forward_q;
-  logic         [ENTRY_IDX_W-1:0] forward_slot_q;
-  timer_entry_t                   forward_entry_q;
-  logic                           walk_queued;
-  logic         [  NUM_WALKS-1:0] walk_sweeping;
+  logic                                sweep_run;
+  logic         [          WORD_W-1:0] sweep_word;
+  logic         [           RAM_W-1:0] ram_rd_data;
+  logic                                read_valid_q;
+  logic         [          WORD_W-1:0] read_word_q;
+  logic         [ENTRIES_PER_WORD-1:0] forward_hit_q;
+  logic         [ENTRIES_PER_WORD-1:0] merge_hit_q;
+  timer_entry_t                        forward_entry_q;
+  logic                                walk_queued;
+  logic         [       NUM_WALKS-1:0] walk_sweeping;
 
   assign sweep_run = tagstate.any_live | walk_queued;
 
@@ -146,15 +146,39 @@ module atl_timeout #(
       .wr_mask(write_mask)
   );
 
+  // Forwarding into the judge stage
+  //
+  // The RAM returns the old word while that word is written. An allocation
+  // one cycle before the read is being written as the word is read, so we
+  // keep its entry. One made in the read cycle is still in the write stage
+  // while the word is judged and is merged from there. One made in the
+  // judge cycle needs no merge, because its tag is free in that cycle and
+  // the judge mask drops whatever the old entry says. Both selects are
+  // decoded a cycle early to keep them off the due check's path.
+  logic                        forward_word;
+  logic                        merge_word;
+  logic [ENTRIES_PER_WORD-1:0] forward_hit;
+  logic [ENTRIES_PER_WORD-1:0] merge_hit;
+
+  assign forward_word = sweep_run & write_valid_q & (write_word_q == sweep_word);
+  assign merge_word   = sweep_run & alloc.valid & (alloc_word == sweep_word);
+
+  for (genvar i = 0; i < ENTRIES_PER_WORD; i++) begin : g_forward_hit
+    assign forward_hit[i] = forward_word & (write_slot_q == ENTRY_IDX_W'(i));
+    assign merge_hit[i]   = merge_word & (alloc_slot == ENTRY_IDX_W'(i));
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sweep_word   <= '0;
-      read_valid_q <= 1'b0;
-      read_word_q  <= '0;
-      forward_q    <= 1'b0;
+      sweep_word    <= '0;
+      read_valid_q  <= 1'b0;
+      read_word_q   <= '0;
+      forward_hit_q <= '0;
+      merge_hit_q   <= '0;
     end else if (sweep_run || read_valid_q) begin
-      read_valid_q <= sweep_run;
-      forward_q    <= sweep_run & write_valid_q & (write_word_q == sweep_word);
+      read_valid_q  <= sweep_run;
+      forward_hit_q <= forward_hit;
+      merge_hit_q   <= merge_hit;
       if (sweep_run) begin
         sweep_word  <= sweep_word + 1'b1;
         read_word_q <= sweep_word;
@@ -162,17 +186,8 @@ module atl_timeout #(
     end
   end
 
-  // Forwarding into the judge stage
-  //
-  // The RAM returns the old word while that word is written. An allocation
-  // one cycle before the read is being written as the word is read, so we
-  // keep its entry here. One made in the read cycle is still in the write
-  // stage while the word is judged and is merged from there. One made in
-  // the judge cycle needs no merge, because its tag is free in that cycle
-  // and the judge mask drops whatever the old entry says.
   always_ff @(posedge clk) begin
-    if (sweep_run && write_valid_q && (write_word_q == sweep_word)) begin
-      forward_slot_q  <= write_slot_q;
+    if (forward_word) begin
       forward_entry_q <= write_entry_q;
     end
   end
@@ -189,10 +204,10 @@ module atl_timeout #(
   for (genvar i = 0; i < ENTRIES_PER_WORD; i++) begin : g_entry
     always_comb begin
       word_entry[i] = ram_rd_data[i*ENTRY_W+:ENTRY_W];
-      if (forward_q && (forward_slot_q == ENTRY_IDX_W'(i))) begin
+      if (forward_hit_q[i]) begin
         word_entry[i] = forward_entry_q;
       end
-      if (write_valid_q && (write_word_q == read_word_q) && (write_slot_q == ENTRY_IDX_W'(i))) begin
+      if (merge_hit_q[i]) begin
         word_entry[i] = write_entry_q;
       end
     end
