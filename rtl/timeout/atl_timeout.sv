@@ -85,13 +85,14 @@ module atl_timeout #(
   //
   // The allocation is registered before the RAM, so the RAM's write port
   // moves only when a tag is allocated and never follows the epoch counters.
-  logic         [     WORD_W-1:0] alloc_word;
-  logic         [ENTRY_IDX_W-1:0] alloc_slot;
-  logic                           write_valid_q;
-  logic         [     WORD_W-1:0] write_word_q;
-  logic         [ENTRY_IDX_W-1:0] write_slot_q;
-  timer_entry_t                   write_entry_q;
-  logic         [      RAM_W-1:0] write_mask;
+  logic         [          WORD_W-1:0] alloc_word;
+  logic         [     ENTRY_IDX_W-1:0] alloc_slot;
+  logic                                write_valid_q;
+  logic         [          WORD_W-1:0] write_word_q;
+  logic         [     ENTRY_IDX_W-1:0] write_slot_q;
+  logic         [ENTRIES_PER_WORD-1:0] write_select_q;
+  timer_entry_t                        write_entry_q;
+  logic         [           RAM_W-1:0] write_mask;
 
   assign alloc_word = alloc.tag[TAG_W-1:ENTRY_IDX_W];
   assign alloc_slot = alloc.tag[ENTRY_IDX_W-1:0];
@@ -108,6 +109,7 @@ module atl_timeout #(
     if (alloc.valid) begin
       write_word_q         <= alloc_word;
       write_slot_q         <= alloc_slot;
+      write_select_q       <= ENTRIES_PER_WORD'(1) << alloc_slot;
       write_entry_q.issue  <= epoch[alloc.tclass];
       write_entry_q.tclass <= alloc.tclass;
       write_entry_q.dest   <= alloc.dest;
@@ -125,7 +127,6 @@ module atl_timeout #(
   logic                                read_valid_q;
   logic         [          WORD_W-1:0] read_word_q;
   logic         [ENTRIES_PER_WORD-1:0] forward_hit_q;
-  logic         [ENTRIES_PER_WORD-1:0] merge_hit_q;
   timer_entry_t                        forward_entry_q;
   logic                                walk_queued;
   logic         [       NUM_WALKS-1:0] walk_sweeping;
@@ -153,20 +154,14 @@ module atl_timeout #(
   // keep its entry. One made in the read cycle is still in the write stage
   // while the word is judged and is merged from there. One made in the
   // judge cycle needs no merge, because its tag is free in that cycle and
-  // the judge mask drops whatever the old entry says. Both selects are
-  // decoded a cycle early to keep them off the due check's path.
+  // the judge mask drops whatever the old entry says. The slot selects come
+  // from a one-hot copy of the write slot, because the decode of write_slot_q
+  // also drives the whole write mask and is slow.
   logic                        forward_word;
-  logic                        merge_word;
-  logic [ENTRIES_PER_WORD-1:0] forward_hit;
   logic [ENTRIES_PER_WORD-1:0] merge_hit;
 
   assign forward_word = sweep_run & write_valid_q & (write_word_q == sweep_word);
-  assign merge_word   = sweep_run & alloc.valid & (alloc_word == sweep_word);
-
-  for (genvar i = 0; i < ENTRIES_PER_WORD; i++) begin : g_forward_hit
-    assign forward_hit[i] = forward_word & (write_slot_q == ENTRY_IDX_W'(i));
-    assign merge_hit[i]   = merge_word & (alloc_slot == ENTRY_IDX_W'(i));
-  end
+  assign merge_hit    = (write_valid_q && (write_word_q == read_word_q)) ? write_select_q : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -174,11 +169,9 @@ module atl_timeout #(
       read_valid_q  <= 1'b0;
       read_word_q   <= '0;
       forward_hit_q <= '0;
-      merge_hit_q   <= '0;
     end else if (sweep_run || read_valid_q) begin
       read_valid_q  <= sweep_run;
-      forward_hit_q <= forward_hit;
-      merge_hit_q   <= merge_hit;
+      forward_hit_q <= forward_word ? write_select_q : '0;
       if (sweep_run) begin
         sweep_word  <= sweep_word + 1'b1;
         read_word_q <= sweep_word;
@@ -207,7 +200,7 @@ module atl_timeout #(
       if (forward_hit_q[i]) begin
         word_entry[i] = forward_entry_q;
       end
-      if (merge_hit_q[i]) begin
+      if (merge_hit[i]) begin
         word_entry[i] = write_entry_q;
       end
     end
