@@ -7,7 +7,7 @@ import re
 import sys
 from collections import defaultdict
 
-TOP = "atl_bridge_top.u_core."
+CORE = "u_core."
 UNITS = ("u_ort", "u_timeout", "u_rob")
 
 # RAM model arrays that must be in the data, as (instance, signal)
@@ -31,21 +31,19 @@ EXCEPTED = {
 CLOCK = "clk"
 
 # Nets that move while idle but hold nothing. The AXI ready inputs follow the
-# testbench's random ready pattern. The timer's allocation word, its age
-# compare and the timer RAM's write data are combinational in the epoch, and
-# the RAM's write enable stays low.
+# testbench's random ready pattern. The timer's entry age is combinational in
+# the epoch counters and the held read word.
 NOT_STORAGE = {
     "u_rob": {"b_ready", "r_ready"},
     "u_rob.u_wr": {"b_ready"},
     "u_rob.u_rd": {"r_ready"},
-    "u_timeout": {"alloc_entry.issue", "entry_age"},
-    "u_timeout.u_timer_ram": {"wr_data"},
+    "u_timeout": {"entry_age"},
 }
 
 POINT = re.compile(r"^(?P<signal>.*?)(?P<index>(\[\d+\])*):(?P<edge>0->1|1->0)$")
 
 
-def read_points(path):
+def read_points(path, top):
     """Toggle points of the three units as (instance, signal, index, edge) to count."""
     points = {}
     with open(path, encoding="latin-1") as handle:
@@ -61,9 +59,9 @@ def read_points(path):
             if not fields.get("page", "").startswith("v_toggle/"):
                 continue
             hierarchy = fields.get("h", "")
-            if not hierarchy.startswith(TOP):
+            if not hierarchy.startswith(top):
                 continue
-            instance = hierarchy[len(TOP):]
+            instance = hierarchy[len(top):]
             if instance.split(".")[0] not in UNITS:
                 continue
             match = POINT.match(fields.get("o", ""))
@@ -96,6 +94,7 @@ def check_array(points, instance, signal):
 
 def main():
     parser = argparse.ArgumentParser()
+    parser.add_argument("--top", default="atl_bridge_top", help="top module of the build")
     parser.add_argument("before", help="coverage at the start of the idle window")
     parser.add_argument("after", help="coverage at its end")
     parser.add_argument("--before-report", required=True, help="window report of the short run")
@@ -116,8 +115,9 @@ def main():
               file=sys.stderr)
         return 1
 
-    before = read_points(args.before)
-    after = read_points(args.after)
+    top = f"{args.top}.{CORE}"
+    before = read_points(args.before, top)
+    after = read_points(args.after, top)
     if set(before) != set(after):
         print("the two coverage files hold different toggle points", file=sys.stderr)
         return 1
@@ -126,7 +126,7 @@ def main():
     problems = []
     for unit in UNITS:
         count = sum(1 for key in after if key[0].split(".")[0] == unit)
-        print(f"{TOP}{unit}: {count} toggle points")
+        print(f"{top}{unit}: {count} toggle points")
         if not count:
             problems.append(f"{unit}: not in the coverage data")
     for instance, signal in RAM_ARRAYS:
@@ -158,11 +158,11 @@ def main():
     print(f"  clock input toggled in {len(clock_ports)} instances")
     for (instance, signal), delta in sorted(excepted.items()):
         if signal != CLOCK:
-            print(f"  excepted {delta:8d}  {TOP}{instance}.{signal}")
+            print(f"  excepted {delta:8d}  {top}{instance}.{signal}")
     for (instance, signal), delta in sorted(nets.items()):
-        print(f"  net      {delta:8d}  {TOP}{instance}.{signal}")
+        print(f"  net      {delta:8d}  {top}{instance}.{signal}")
     for (instance, signal), delta in sorted(toggles.items(), key=lambda item: (-item[1], item[0])):
-        print(f"  toggled  {delta:8d}  {TOP}{instance}.{signal}")
+        print(f"  toggled  {delta:8d}  {top}{instance}.{signal}")
     print(f"idle_target: {sum(toggles.values())} toggles in storage")
     for problem in problems:
         print(problem, file=sys.stderr)
