@@ -363,7 +363,7 @@ Timeouts
 
 A global timebase ticks every TIMEBASE_DIV cycles, and each traffic class has an epoch of E = EPOCH_TICKS[class] x TIMEBASE_DIV cycles. Its timeout is T = 32E. A request that gets no response completes with an error between T and 1.25T after it was allocated, provided the master accepts responses. E must be at least 105 cycles, so the smallest T is 3,360 cycles (about 10 us at 333 MHz), and the largest programmable T is about 1 s at TIMEBASE_DIV = 65,535 with a suitable EPOCH_TICKS. Changing TIMEBASE_DIV or EPOCH_TICKS while requests are in flight changes their deadlines.
 
-A request that times out before it was sent (no credit or no session) completes with NOT_SENT. One that times out after it was sent completes with READ_TIMEOUT or WRITE_UNKNOWN, adds a strike to its destination and writes an error log record.
+A request that times out before it was sent (no credit or no session) completes with NOT_SENT. One that times out after it was sent completes with READ_TIMEOUT or WRITE_UNKNOWN and adds a strike to its destination. Every timeout abort, sent or not, writes an error log record, which can wait in the table for its context as the Error log section below explains.
 
 Destination health
 ------------------
@@ -416,6 +416,8 @@ Where requests meet
      - The clear wins
    * - One timer word, an allocation and the sweep in the same cycle
      - The sweep sees the new entry
+   * - The error log, a table record and a health manager record
+     - In the same cycle the table's record goes first. A table record that waits for its context can arrive after a health manager record written later.
    * - One map entry, an APB write and a request
      - The request sees the old or the new entry, whichever the pipeline reaches first
 

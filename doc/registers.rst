@@ -176,7 +176,8 @@ Register map
      - ``LOG_OVERFLOW``
      - RO
      - 0
-     - Records dropped because the log was full (saturating)
+     - Records dropped by the error log and the table's record queue
+       (saturating)
    * - 0x0C8
      - ``LOG_INFO``
      - RO
@@ -360,19 +361,48 @@ Error log
 ---------
 
 The table and the health manager each write a record for an error that
-software should see, such as a timeout abort or a destination failure. The
-log keeps the 8 oldest records in order of arrival. When both sources write
-in the same cycle, the table's record goes first. A record is readable one
-cycle after its write.
+software should see. The table writes one for every timeout abort, and the
+health manager one for every destination failure and every drain that timed
+out. The log holds 8 records in order of arrival. When both sources write in
+the same cycle, the table's record goes first. A record is readable one cycle
+after its write.
 
 Software reads ``LOG_STATUS``, then the oldest record through ``LOG_INFO``,
 ``LOG_DEST``, ``LOG_ADDR_LO`` and ``LOG_ADDR_HI`` in any order, and writes
 ``LOG_POP`` to remove it. With an empty log these registers read 0 and a pop
-does nothing. A record that finds the log full is dropped and counted in
-``LOG_OVERFLOW``, as is a record that the table had to drop before handing it
-over. Both kinds of drop set ``INT_STATUS.LOG_OVERFLOW``. Note that a pop in
-the same cycle as a write does not make room for it, to keep the full check
+does nothing.
+
+The table completes its record with the request's AXI ID and address, which
+it reads from the context RAM. The response path reads the same RAM for
+every response header, so the table queues up to 8 captured records and
+reads the context for the oldest one in a cycle without a response header.
+When both abort lanes capture in one cycle, lane 0 (reads) is queued first.
+The table's records reach the log in order of capture, but under a steady
+stream of responses they can wait until the stream pauses. A health manager
+record can therefore reach the log between two table records, or ahead of a
+table record that was captured before it. The tag of a queued record is not
+reused until its context has been read, so the record always shows the
+request that timed out.
+
+No record is lost while the log has room for it, counting the table's queued
+records, which will all reach the log. A record is dropped and counted in
+``LOG_OVERFLOW`` only in two cases:
+
+* it reaches the log while the log holds 8 records, or
+* the table captures it while 8 records are already queued.
+
+Both kinds of drop set ``INT_STATUS.LOG_OVERFLOW``. Note that a pop in the
+same cycle as a write does not make room for it, to keep the full check
 simple.
+
+For example, take an empty log and 10 requests that time out on consecutive
+cycles while responses to other destinations arrive at full rate, and
+software does not pop. The first 8 timeouts are queued in the table and the
+last 2 are dropped. Once the responses pause, the 8 records move to the log.
+``LOG_STATUS`` then reads 8, the records read back oldest first with the
+tag, generation, destination and address of each request, and
+``LOG_OVERFLOW`` reads 2. Without the response traffic the records reach the
+log at once and the last 2 find it full, with the same result.
 
 Error codes in ``LOG_INFO.CODE`` are those of RUSER and BUSER:
 
