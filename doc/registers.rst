@@ -209,7 +209,7 @@ Register map
      - WO
      - n/a
      - Any write clears every event counter and ``LOG_OVERFLOW``
-   * - 0x100 to 0x148
+   * - 0x100 to 0x14C
      - ``CNT_*``
      - RO
      - 0
@@ -356,6 +356,16 @@ is lost around a clear.
    * - 0x148
      - ``CNT_DRAIN_DONE``
      - drains that finished and returned a destination to HEALTHY
+   * - 0x14C
+     - ``CNT_DRAIN_DROPPED``
+     - drain answers that were dropped, see below
+
+A drain answer counts in ``CNT_DRAIN_DROPPED`` when it does not start a
+release, that is when no drain in flight has its marker number, or that drain
+has already timed out, or the answer comes from another node or carries
+another session. A second answer to the same drain is dropped and counted as
+well. An answer that arrives in the cycle its drain times out still counts as
+the drain's answer and is not dropped.
 
 Error log
 ---------
