@@ -35,7 +35,15 @@ module atl_ort_chk #(
     input atl_pkg::verdict_e                                   verdict,
     input logic                 [   NUM_TAGS-1:0]              live,
     input logic                 [   NUM_TAGS-1:0]              quarantined,
-    input logic                 [        TAG_W:0]              tags_quarantined
+    input logic                 [        TAG_W:0]              tags_quarantined,
+    input logic                 [            1:0]              capture_valid,
+    input logic                 [            1:0][  TAG_W-1:0] capture_tag,
+    input logic                 [            1:0]              log_lost,
+    input logic                                                port_busy,
+    input logic                                                log_read_en,
+    input logic                 [      TAG_W-1:0]              log_read_tag,
+    input logic                                                log_valid,
+    input logic                 [atl_pkg::TAG_W-1:0]           log_tag
 );
 
   import atl_pkg::*;
@@ -167,6 +175,96 @@ module atl_ort_chk #(
       quarantined
   )));
 
+  // Error log queue, against a shadow queue of captured tags
+  localparam int unsigned LOG_QUEUE_DEPTH = 8;
+  localparam int unsigned SHADOW_DEPTH = 16;
+  localparam int unsigned SHADOW_W = $clog2(SHADOW_DEPTH);
+
+  logic [SHADOW_DEPTH-1:0][TAG_W-1:0] shadow_tag_q;
+  logic [    SHADOW_W-1:0]            shadow_head_q;
+  logic [      SHADOW_W:0]            shadow_count_q;
+  logic [             1:0]            captured;
+  logic                               tag_queued_alloc;
+  logic                               tag_queued_free;
+
+  assign captured = capture_valid & ~log_lost;
+
+  logic [SHADOW_W-1:0] shadow_tail;
+  logic [SHADOW_W-1:0] shadow_second;
+
+  assign shadow_tail   = shadow_head_q + SHADOW_W'(shadow_count_q);
+  assign shadow_second = shadow_tail + SHADOW_W'(captured[0]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_head_q  <= '0;
+      shadow_count_q <= '0;
+    end else begin
+      if (captured[0]) begin
+        shadow_tag_q[shadow_tail] <= capture_tag[0];
+      end
+      if (captured[1]) begin
+        shadow_tag_q[shadow_second] <= capture_tag[1];
+      end
+      shadow_head_q  <= shadow_head_q + SHADOW_W'(log_read_en);
+      shadow_count_q <= shadow_count_q + (SHADOW_W + 1)'(captured[0]) +
+          (SHADOW_W + 1)'(captured[1]) - (SHADOW_W + 1)'(log_read_en);
+    end
+  end
+
+  always_comb begin
+    tag_queued_alloc = 1'b0;
+    tag_queued_free  = 1'b0;
+    for (int e = 0; e < SHADOW_DEPTH; e++) begin
+      if ((SHADOW_W + 1)'(e) < shadow_count_q) begin
+        if (shadow_tag_q[shadow_head_q+SHADOW_W'(e)] == alloc_tag) begin
+          tag_queued_alloc = 1'b1;
+        end
+        if (shadow_tag_q[shadow_head_q+SHADOW_W'(e)] == free_tag) begin
+          tag_queued_free = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_log_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   shadow_count_q <= (SHADOW_W + 1)'(LOG_QUEUE_DEPTH));
+
+  // A capture is dropped only when the queue is full
+  a_log_lost_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   log_lost[0] |-> capture_valid[0] &&
+                   shadow_count_q == (SHADOW_W + 1)'(LOG_QUEUE_DEPTH));
+  a_log_lost_full_second :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   log_lost[1] |-> capture_valid[1] &&
+                   shadow_count_q + (SHADOW_W + 1)'(captured[0]) ==
+                   (SHADOW_W + 1)'(LOG_QUEUE_DEPTH));
+
+  // Oldest capture first, read whenever the matcher leaves the port idle
+  a_log_read_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   log_read_en |-> shadow_count_q != '0 &&
+                   log_read_tag == shadow_tag_q[shadow_head_q]);
+  a_log_read_port :
+  assert property (@(posedge clk) disable iff (!rst_n) log_read_en |-> !port_busy);
+  a_log_read_progress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   shadow_count_q != '0 && !port_busy |-> log_read_en);
+
+  a_log_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   log_read_en |=> log_valid && log_tag == atl_pkg::TAG_W'($past(log_read_tag)));
+  a_log_record_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !log_read_en |=> !log_valid);
+
+  // A queued tag is never handed out before its context has been read
+  a_log_queued_not_offered :
+  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> !tag_queued_free);
+  a_log_queued_not_allocated :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !tag_queued_alloc);
+
   // State encoding
   for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_tag
     a_state_legal :
@@ -212,5 +310,13 @@ bind atl_ort atl_ort_chk #(
     .verdict         (rsp.verdict),
     .live            (tagstate.live),
     .quarantined     (tagstate.quarantined),
-    .tags_quarantined(tags_quarantined)
+    .tags_quarantined(tags_quarantined),
+    .capture_valid   (lane_timeout),
+    .capture_tag     (lane_tag),
+    .log_lost        (log_lost),
+    .port_busy       (rsp.ctx_rd_en),
+    .log_read_en     (log_read_en),
+    .log_read_tag    (log_tag),
+    .log_valid       (log.valid),
+    .log_tag         (log.rec.tag)
 );

@@ -269,7 +269,7 @@ module atl_ort #(
   logic             push_ready;
   logic [TAG_W-1:0] push_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic             log_hold;
+  logic             log_free_held;
   logic [TAG_W-1:0] log_tag;
 
   atl_ort_free #(
@@ -292,7 +292,7 @@ module atl_ort #(
 
   // A tag whose log record still needs its context is held back, so that a new
   // allocation cannot overwrite the context before it has been read
-  assign alloc.free_valid = free_head_valid && !(log_hold && log_tag == free_head_tag);
+  assign alloc.free_valid = free_head_valid && !log_free_held;
   assign alloc.free_tag   = free_head_tag;
   assign alloc.free_gen   = gen_q[free_head_tag] + 1'b1;
 
@@ -373,7 +373,8 @@ module atl_ort #(
       .read_en      (log_read_en),
       .read_tag     (log_tag),
       .read_data    (atl_pkg::atl_ctx_t'(ctx_rd_bits)),
-      .hold         (log_hold),
+      .free_tag     (free_head_tag),
+      .free_held    (log_free_held),
       .lost         (log_lost),
       .log          (log)
   );

@@ -1,4 +1,8 @@
-// Error log record of a timeout abort, completed from the context RAM
+// Error log records of timeout aborts. Captures from both abort lanes go into
+// an 8-entry queue in capture order, lane 0 first. The oldest entry reads its
+// context (AXI ID and address) in a cycle the matcher leaves the context RAM
+// port idle and leaves as a record one cycle later. A queued tag is kept from
+// allocation until its read, because the allocation would overwrite the context.
 module atl_ort_log #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST,
@@ -20,60 +24,136 @@ module atl_ort_log #(
     // The record takes only the AXI ID and address from the context
     input  atl_pkg::atl_ctx_t                          read_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                                       hold,
+    input  logic               [TAG_W-1:0]             free_tag,
+    output logic                                       free_held,
     output logic               [      1:0]             lost,
            atl_log_if.source                           log
 );
 
-  logic                            held_q;
-  logic                            reading_q;
-  atl_pkg::err_code_e              code_q;
-  logic               [ TAG_W-1:0] tag_q;
-  logic               [ GEN_W-1:0] gen_q;
-  logic               [DEST_W-1:0] dest_q;
-  logic                            take;
-  logic                            take_lane;
+  // As deep as the register block's log, so a full queue fills the log by itself
+  localparam int unsigned QUEUE_DEPTH = 8;
+  localparam int unsigned PTR_W = $clog2(QUEUE_DEPTH);
+  localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  // Lane 0 first; a record that finds the slot taken is lost
-  assign take      = !held_q && (|capture_valid);
-  assign take_lane = !capture_valid[0];
-  assign lost[0]   = capture_valid[0] && held_q;
-  assign lost[1]   = capture_valid[1] && (held_q || capture_valid[0]);
+  typedef struct packed {
+    atl_pkg::err_code_e code;
+    logic [TAG_W-1:0]   tag;
+    logic [GEN_W-1:0]   gen;
+    logic [DEST_W-1:0]  dest;
+  } entry_t;
 
-  // The read waits for a cycle in which the matcher leaves the port alone
-  assign read_en   = held_q && !reading_q && !port_busy;
-  assign read_tag  = tag_q;
-  assign hold      = held_q && !reading_q;
+  entry_t [QUEUE_DEPTH-1:0] entry_q;
+  logic   [QUEUE_DEPTH-1:0] entry_valid_q;
+  logic   [      PTR_W-1:0] write_ptr_q;
+  logic   [      PTR_W-1:0] read_ptr_q;
+  logic   [    COUNT_W-1:0] count_q;
+  entry_t [            1:0] capture;
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_capture
+    assign capture[lane].code = capture_code[lane];
+    assign capture[lane].tag  = capture_tag[lane];
+    assign capture[lane].gen  = capture_gen[lane];
+    assign capture[lane].dest = capture_dest[lane];
+  end
+
+  // Room, from the registered count only
+  logic             full;
+  logic             one_left;
+  logic [      1:0] accept;
+  logic [PTR_W-1:0] second_ptr;
+
+  assign full       = (count_q == COUNT_W'(QUEUE_DEPTH));
+  assign one_left   = (count_q == COUNT_W'(QUEUE_DEPTH - 1));
+
+  assign accept[0]  = capture_valid[0] && !full;
+  assign accept[1]  = capture_valid[1] && !full && !(one_left && capture_valid[0]);
+  assign lost       = capture_valid & ~accept;
+
+  assign second_ptr = capture_valid[0] ? write_ptr_q + 1'b1 : write_ptr_q;
+
+  // Context read of the oldest entry
+  logic pop;
+
+  assign pop      = (count_q != '0) && !port_busy;
+  assign read_en  = pop;
+  assign read_tag = entry_q[read_ptr_q].tag;
+
+  // Queue entries
+  for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry
+    logic write_first;
+    logic write_second;
+    logic read_here;
+
+    assign write_first  = accept[0] && (write_ptr_q == PTR_W'(e));
+    assign write_second = accept[1] && (second_ptr == PTR_W'(e));
+    assign read_here    = pop && (read_ptr_q == PTR_W'(e));
+
+    always_ff @(posedge clk) begin
+      if (write_first) begin
+        entry_q[e] <= capture[0];
+      end else if (write_second) begin
+        entry_q[e] <= capture[1];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        entry_valid_q[e] <= 1'b0;
+      end else if (write_first || write_second || read_here) begin
+        entry_valid_q[e] <= write_first || write_second;
+      end
+    end
+  end
+
+  // Pointers and count
+  logic [COUNT_W-1:0] count_next;
+
+  assign count_next = count_q + COUNT_W'(accept[0]) + COUNT_W'(accept[1]) - COUNT_W'(pop);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held_q    <= 1'b0;
-      reading_q <= 1'b0;
-    end else begin
-      if (take || reading_q) begin
-        held_q <= take;
-      end
-      if (read_en || reading_q) begin
-        reading_q <= read_en;
-      end
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+    end else if ((|accept) || pop) begin
+      write_ptr_q <= write_ptr_q + PTR_W'(accept[0]) + PTR_W'(accept[1]);
+      read_ptr_q  <= read_ptr_q + PTR_W'(pop);
+      count_q     <= count_next;
+    end
+  end
+
+  // Allocation hold
+  logic [QUEUE_DEPTH-1:0] held_match;
+
+  for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_held
+    assign held_match[e] = entry_valid_q[e] && (entry_q[e].tag == free_tag);
+  end
+
+  assign free_held = |held_match;
+
+  // Record out in the cycle the context arrives
+  logic   out_valid_q;
+  entry_t out_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else if (pop || out_valid_q) begin
+      out_valid_q <= pop;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (take) begin
-      code_q <= capture_code[take_lane];
-      tag_q  <= capture_tag[take_lane];
-      gen_q  <= capture_gen[take_lane];
-      dest_q <= capture_dest[take_lane];
+    if (pop) begin
+      out_q <= entry_q[read_ptr_q];
     end
   end
 
-  // Record out in the cycle the context arrives
-  assign log.valid    = reading_q;
-  assign log.rec.code = code_q;
-  assign log.rec.tag  = atl_pkg::TAG_W'(tag_q);
-  assign log.rec.gen  = gen_q;
-  assign log.rec.dest = atl_pkg::DEST_W'(dest_q);
+  assign log.valid    = out_valid_q;
+  assign log.rec.code = out_q.code;
+  assign log.rec.tag  = atl_pkg::TAG_W'(out_q.tag);
+  assign log.rec.gen  = out_q.gen;
+  assign log.rec.dest = atl_pkg::DEST_W'(out_q.dest);
   assign log.rec.id   = read_data.id;
   assign log.rec.addr = read_data.addr;
 

@@ -40,6 +40,7 @@ def unpack(value, fields):
     return out
 
 
+LOG_QUEUE_DEPTH = 8
 LOG_FIELDS = [("code", 4), ("tag", 9), ("gen", 4), ("dest", 10), ("id", 8), ("addr", 64)]
 
 
@@ -72,8 +73,11 @@ class Table:
         self.available = set(range(n))
         self.completed = set()
         self.reset_order = list(range(n))
-        self.log_slot = None
-        self.log_reading = False
+        self.log_queue = []
+        self.log_out = None
+
+    def queued_tags(self):
+        return {record[1] for record in self.log_queue}
 
     def idle(self, tag):
         return self.state[tag] == FREE and not self.ret_busy[tag]
@@ -105,6 +109,7 @@ class Table:
                "not_sent": 0, "log": None, "lost": [0, 0], "releases": []}
         start = list(self.state)
         new = list(self.state)
+        log_waiting = len(self.log_queue) > 0
 
         # Send, discard and head abort
         tx = inp.get("tx")
@@ -156,22 +161,20 @@ class Table:
                     out["strike"][lane] = dest
                 record = (code, tag, self.gen[tag], dest, self.ctx[tag]["id"],
                           self.ctx[tag]["addr"])
-                if self.log_slot is None:
-                    self.log_slot = record
-                    self.log_fresh = True
+                if len(self.log_queue) < LOG_QUEUE_DEPTH:
+                    self.log_queue.append(record)
                 else:
                     out["lost"][lane] = 1
             else:
                 out["dest"][lane] = 1
 
-        # Log record: read in a cycle the matcher leaves the context port alone
-        if self.log_reading:
-            out["log"] = self.log_slot
-            self.log_slot = None
-            self.log_reading = False
-        elif self.log_slot is not None and not self.log_fresh and not port_busy:
-            self.log_reading = True
-        self.log_fresh = False
+        # Log record: the oldest queued record reads its context in a cycle the
+        # matcher leaves the port alone, and comes out one cycle later. A record
+        # queued in this cycle is not read before the next one.
+        out["log"] = self.log_out
+        self.log_out = None
+        if log_waiting and not port_busy:
+            self.log_out = self.log_queue.pop(0)
 
         # Allocation and return done
         alloc = inp.get("alloc")
@@ -355,6 +358,7 @@ class Bench:
         if free_valid:
             tag = int(d.free_tag.value)
             assert tag in m.available, f"free list offers tag {tag}, which is in use"
+            assert tag not in m.queued_tags(), f"free list offers tag {tag} before its log read"
             assert int(d.free_gen.value) == (m.gen[tag] + 1) % 16, "free_gen is not gen + 1"
             if m.reset_order:
                 assert tag == m.reset_order[0], "reset order of the free list"
@@ -390,11 +394,16 @@ class Bench:
 
         # Receive stream
         if not self.beats and traffic and self.rng.random() < rates.get("rsp", 0.5):
-            msg = self.make_message()
+            if self.rng.random() < rates.get("stale", 0.0):
+                msg = stale_beat(self, self.rng.randrange(self.num_tags))
+                msg.update(marker=0, data=[self.rng.getrandbits(self.data_w)])
+                self.last_msg = msg
+            else:
+                msg = self.make_message()
             for index, data in enumerate(msg["data"]):
                 self.beats.append((msg, index))
         accepted_beat = None
-        if self.beats and self.rng.random() < 0.9:
+        if self.beats and self.rng.random() < rates.get("beat", 0.9):
             msg, index = self.beats.pop(0)
             last = index == msg["beats_m1"]
             d.rx_valid.value = 1
@@ -462,6 +471,95 @@ class Bench:
         if out["grant"] or out["discard"]:
             self.queue.pop(0)
         self.cycle += 1
+
+    async def directed_step(self, alloc=None, tx=None, lanes=(None, None), beat=None, ret=None):
+        """One cycle with the given events, checked against the model like a random cycle.
+
+        alloc is a context to allocate on the free-list head, tx a (tag, abort) pair for the
+        request queue head, lanes two (tag, kind, write, dest) events or None, and beat a
+        one-beat message for the receive stream.
+        """
+        d = self.dut
+        m = self.model
+        await FallingEdge(d.clk)
+        self.idle_inputs()
+        inp = {"lanes": list(lanes)}
+
+        if alloc is not None:
+            assert int(d.free_valid.value) == 1, "directed allocation without a free tag"
+            tag = int(d.free_tag.value)
+            gen = int(d.free_gen.value)
+            assert tag in m.available and tag not in m.queued_tags()
+            d.alloc_valid.value = 1
+            d.alloc_tag.value = tag
+            d.alloc_gen.value = gen
+            d.alloc_id.value = alloc["id"]
+            d.alloc_write.value = int(alloc["write"])
+            d.alloc_len.value = alloc["len"]
+            d.alloc_dest.value = alloc["dest"]
+            d.alloc_tclass.value = 0
+            d.alloc_prot.value = 0
+            d.alloc_addr.value = alloc["addr"]
+            inp["alloc"] = (tag, gen, alloc)
+            self.last_alloc_tag = tag
+            if m.reset_order:
+                m.reset_order.pop(0)
+
+        if tx is not None:
+            d.tx_req_valid.value = 1
+            d.tx_req_abort.value = int(tx[1])
+            d.tx_req_tag.value = tx[0]
+            inp["tx"] = tx
+
+        port_busy = False
+        if beat is not None:
+            beat.setdefault("marker", 0)
+            beat.setdefault("data", [0])
+            d.rx_valid.value = 1
+            d.rx_sop.value = 1
+            d.rx_eop.value = 1
+            d.rx_beats_m1.value = 0
+            d.rx_hdr.value = header(beat["mtype"], beat["tag"], beat["gen"], beat["session"],
+                                    beat["src"], beat["len"], beat["status"], beat["marker"])
+            d.rx_data.value = beat["data"][0]
+            port_busy = beat["mtype"] in (MSG_RD_RSP, MSG_WR_RSP) and beat["tag"] < self.num_tags
+
+        stage = self.stage1
+        if stage is not None and stage[0]["mtype"] in (MSG_RD_RSP, MSG_WR_RSP) and \
+                stage[0]["tag"] < self.num_tags:
+            stage[0]["ctx"] = m.ctx[stage[0]["tag"]] or {"write": 0, "len": 0, "dest": -1}
+            inp["rsp"] = stage[0]
+
+        fields = {"valid": 0, "tag": 0, "kind": 0, "write": 0, "dest": 0}
+        for lane, event in enumerate(lanes):
+            if event is None:
+                continue
+            tag, kind, write, dest = event
+            fields["valid"] |= 1 << lane
+            fields["tag"] |= tag << (lane * self.tag_w)
+            fields["kind"] |= kind << (2 * lane)
+            fields["write"] |= write << lane
+            fields["dest"] |= dest << (10 * lane)
+        d.lane_valid.value = fields["valid"]
+        d.lane_tag.value = fields["tag"]
+        d.lane_kind.value = fields["kind"]
+        d.lane_write.value = fields["write"]
+        d.lane_dest.value = fields["dest"]
+
+        if ret is not None:
+            d.ret_valid.value = 1
+            d.ret_tag.value = ret
+            inp["ret"] = ret
+
+        await ReadOnly()
+        before = list(m.state)
+        out = m.step(inp, self.session_valid, port_busy)
+        self.check_now(inp, out, before)
+        if stage is not None:
+            self.expect_matcher(stage, out)
+        self.stage1 = (beat, 0) if beat is not None else None
+        self.cycle += 1
+        return out
 
     def expect_matcher(self, stage, out):
         msg, index = stage
@@ -702,11 +800,23 @@ async def test_random_events(dut):
         if phase == 1:
             # Reset in mid-traffic, then traffic again in the first cycle after it
             await bench.reset(cycles=2)
+
+    # Dense aborts under steady responses, so that the log queue fills and drops
+    for _ in range(1500):
+        await bench.cycle_step(rates={"lane": 0.9, "rsp": 1.0, "alloc": 0.9, "tx": 0.9,
+                                      "stale": 0.8, "beat": 0.97})
     await drain_and_reuse(bench)
     dut._log.info("corner cases reached: %s", bench.hits)
-    for name in ("response_and_abort", "grant_and_abort", "head_abort_and_lane",
-                 "multi_release", "log", "log_lost", "late_and_return", "claim", "late",
-                 "stale", "duplicate", "malformed", "duplicate_after_claim"):
+    corners = ["response_and_abort", "grant_and_abort", "head_abort_and_lane", "multi_release",
+               "log", "late_and_return", "claim", "late", "stale", "duplicate", "malformed",
+               "duplicate_after_claim"]
+    # Every queued record holds its own tag until its context is read, so with
+    # no more tags than queue entries a record can never be dropped
+    if bench.num_tags > LOG_QUEUE_DEPTH:
+        corners.append("log_lost")
+    else:
+        assert bench.hits.get("log_lost", 0) == 0
+    for name in corners:
         assert bench.hits.get(name, 0) > 0, f"corner case {name} never reached"
 
 
@@ -730,3 +840,130 @@ async def test_short_random_events(dut):
         await bench.cycle_step()
     for name in ("claim", "stale"):
         assert bench.hits.get(name, 0) > 0, f"no {name} verdict in the run"
+
+
+def fixed_ctx(bench, dest, write=False):
+    """A one-beat request context with a random ID and address."""
+    return {"write": write, "len": 0, "dest": dest, "id": bench.rng.randrange(256),
+            "addr": bench.rng.getrandbits(64) & ~0x3F}
+
+
+def stale_beat(bench, tag):
+    """A response header whose generation is old: it holds the context port and changes nothing."""
+    return {"tag": tag, "gen": (bench.model.gen[tag] - 1) % 16, "session": SESSION, "src": 0,
+            "mtype": MSG_RD_RSP, "status": 0, "len": 0, "beats_m1": 0}
+
+
+async def fill_outstanding(bench, count):
+    """Allocates count one-beat reads to destinations 0 to 3 and sends them."""
+    tags = []
+    for index in range(count):
+        await bench.directed_step(alloc=fixed_ctx(bench, index % 4))
+        tags.append(bench.last_alloc_tag)
+    for tag in tags:
+        await bench.directed_step(tx=(tag, False))
+    assert all(bench.model.state[tag] == OUTSTANDING for tag in tags)
+    return tags
+
+
+@cocotb.test()
+async def test_log_burst_port_busy(dut):
+    """Timeouts on both lanes on consecutive cycles while the matcher reads the context port every cycle."""
+    bench = await start(dut, 31)
+    m = bench.model
+    count = min(bench.num_tags, 12)
+    tags = await fill_outstanding(bench, count)
+    stream = [tag for tag in range(bench.num_tags) if tag not in tags] or tags
+
+    # Responses hold the port from here on
+    for index in range(2):
+        await bench.directed_step(beat=stale_beat(bench, stream[index % len(stream)]))
+
+    # One capture on lane 0 alone, then pairs, so that the queue reaches 7
+    # with a pair coming and then stays full
+    captured = []
+    lost = 0
+    plan = [(tags[0], None)] + [(tags[i], tags[i + 1]) for i in range(1, count - 1, 2)]
+    for index, (read_tag, write_tag) in enumerate(plan):
+        lanes = [(read_tag, ABORT_TIMEOUT, 0, m.ctx[read_tag]["dest"]), None]
+        if write_tag is not None:
+            lanes[1] = (write_tag, ABORT_TIMEOUT, 1, m.ctx[write_tag]["dest"])
+        out = await bench.directed_step(lanes=lanes,
+                                        beat=stale_beat(bench, stream[index % len(stream)]))
+        assert out["timeout"] == [1, int(write_tag is not None)]
+        assert out["log"] is None
+        for lane, tag in enumerate((read_tag, write_tag)):
+            if tag is None:
+                continue
+            if out["lost"][lane]:
+                lost += 1
+            else:
+                captured.append(tag)
+    total = len(captured) + lost
+    if total > LOG_QUEUE_DEPTH:
+        assert len(captured) == LOG_QUEUE_DEPTH and lost == total - LOG_QUEUE_DEPTH, \
+            f"{len(captured)} captures queued and {lost} lost"
+
+    # Nothing leaves while the port stays busy
+    for index in range(40):
+        out = await bench.directed_step(beat=stale_beat(bench, stream[index % len(stream)]))
+        assert out["log"] is None
+
+    # Stream ends: the records come out oldest first, one per cycle
+    records = []
+    for _ in range(LOG_QUEUE_DEPTH + 4):
+        out = await bench.directed_step()
+        if out["log"] is not None:
+            records.append(out["log"])
+    assert [record[1] for record in records] == captured, \
+        f"log records {[record[1] for record in records]} against captures {captured}"
+    assert all(record[0] in (ERR_READ_TIMEOUT, ERR_WRITE_UNKNOWN) for record in records)
+
+
+@cocotb.test()
+async def test_log_queued_tag_held(dut):
+    """A queued tag that is freed and reaches the free-list head is not handed out before its log read."""
+    bench = await start(dut, 37)
+    m = bench.model
+    d = dut
+
+    # Allocate every tag so that the free list hands out released tags next
+    tags = []
+    for index in range(bench.num_tags):
+        await bench.directed_step(alloc=fixed_ctx(bench, index % 4, write=bool(index % 2)))
+        tags.append(bench.last_alloc_tag)
+    for tag in tags:
+        await bench.directed_step(tx=(tag, False))
+    victim = tags[bench.num_tags // 2]
+    victim_ctx = dict(m.ctx[victim])
+    stream = [tag for tag in tags if tag != victim]
+
+    # Timeout while the port is busy, then its late response and its return
+    await bench.directed_step(beat=stale_beat(bench, stream[0]))
+    out = await bench.directed_step(
+        lanes=[(victim, ABORT_TIMEOUT, int(victim_ctx["write"]), victim_ctx["dest"]), None],
+        beat=stale_beat(bench, stream[1]))
+    assert out["timeout"][0] == 1 and m.state[victim] == QUARANTINED
+    late = {"tag": victim, "gen": m.gen[victim], "session": SESSION, "src": victim_ctx["dest"],
+            "mtype": MSG_WR_RSP if victim_ctx["write"] else MSG_RD_RSP, "status": 0, "len": 0,
+            "beats_m1": 0}
+    await bench.directed_step(beat=late)
+    await bench.directed_step(beat=stale_beat(bench, stream[2]), ret=victim)
+    assert victim in m.available, "the victim tag was not released"
+
+    # The tag reaches the free-list head but stays held while the port is busy
+    held_cycles = 0
+    for index in range(60):
+        await bench.directed_step(beat=stale_beat(bench, stream[(3 + index) % len(stream)]))
+        if int(d.tags_free.value) >= 1 and int(d.free_tag.value) == victim:
+            assert int(d.free_valid.value) == 0, "queued tag offered before its log read"
+            held_cycles += 1
+    assert held_cycles > 0, "the victim tag never reached the free-list head"
+    assert m.log_queue and m.log_queue[0][1] == victim
+
+    # The port goes idle: the context is read, then the tag is offered and reused
+    await bench.directed_step()
+    assert int(d.free_valid.value) == 0, "tag offered in the cycle of its context read"
+    out = await bench.directed_step(alloc=fixed_ctx(bench, 1))
+    assert out["log"] is not None and out["log"][1] == victim
+    assert out["log"][4:] == (victim_ctx["id"], victim_ctx["addr"]), "record took a new context"
