@@ -16,7 +16,6 @@ module atl_health #(
            atl_hlookup_if.health lookup0,
            atl_hlookup_if.health lookup1,
            atl_hlookup_if.health lookup2,
-           atl_hlookup_if.health lookup3,
            atl_walk_if.health    walk,
            atl_drain_if.health   drain,
            atl_tick_if.client    timebase,
@@ -513,7 +512,6 @@ module atl_health #(
   assign lookup0.state  = dest_state[lookup0.dest];
   assign lookup1.state  = dest_state[lookup1.dest];
   assign lookup2.state  = dest_state[lookup2.dest];
-  assign lookup3.state  = dest_state[lookup3.dest];
 
   // Events; two destinations can turn SUSPECT in one cycle, so the extra
   // pulse waits in a backlog counter.

@@ -77,7 +77,6 @@ module atl_core #(
   atl_hlookup_if hl_map ();
   atl_hlookup_if hl_alloc ();
   atl_hlookup_if hl_tx ();
-  atl_hlookup_if hl_spare ();
   atl_walk_if walk ();
   atl_strike_if strike ();
   atl_drain_if drain ();
@@ -99,9 +98,6 @@ module atl_core #(
   logic [1:0] log_lost;
   logic [TAG_COUNT_W-1:0] tags_free;
   logic [TAG_COUNT_W-1:0] tags_quarantined;
-
-  // The health manager's fourth read port is not needed in this block
-  assign hl_spare.dest = '0;
 
   atl_ingress u_ingress (
       .clk     (clk),
@@ -195,7 +191,6 @@ module atl_core #(
       .lookup0 (hl_map),
       .lookup1 (hl_alloc),
       .lookup2 (hl_tx),
-      .lookup3 (hl_spare),
       .hcmd    (hcmd),
       .drain   (drain),
       .timebase(timebase),

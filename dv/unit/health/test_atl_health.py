@@ -117,7 +117,7 @@ class Bench:
         dut.session.value = 6
         for name in ("tick", "strike_valid", "strike_dest0", "strike_dest1", "clear_valid",
                      "clear_dest", "cmd_valid", "cmd_kind", "cmd_dest", "rd_dest",
-                     "lookup_dest0", "lookup_dest1", "lookup_dest2", "lookup_dest3",
+                     "lookup_dest0", "lookup_dest1", "lookup_dest2",
                      "walk_done_valid", "walk_done_dest", "walk_done_kind", "marker_ready",
                      "answer_valid", "answer_src", "answer_num", "answer_session"):
             getattr(dut, name).value = 0
@@ -305,7 +305,7 @@ async def test_random_against_model(dut):
         if rng.random() < 0.03:
             cmd = (rng.choice((FORCE_FAIL, CLEAR)), rng.choice(dests))
             values.update(cmd_valid=1, cmd_kind=cmd[0], cmd_dest=cmd[1])
-        lookups = [rng.choice(dests) for _ in range(4)]
+        lookups = [rng.choice(dests) for _ in range(3)]
         for port, dest in enumerate(lookups):
             values[f"lookup_dest{port}"] = dest
         bench.drive(**values)
