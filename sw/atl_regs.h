@@ -161,7 +161,7 @@
 /* Event counters */
 #define ATL_CNT_CLEAR 0x0F0
 #define ATL_CNT_BASE 0x100
-#define ATL_CNT_NUM 19
+#define ATL_CNT_NUM 20
 #define ATL_CNT_RSP_CLAIMED 0x100
 #define ATL_CNT_RSP_LATE 0x104
 #define ATL_CNT_RSP_STALE 0x108
@@ -181,6 +181,7 @@
 #define ATL_CNT_DEST_SUSPECT 0x140
 #define ATL_CNT_DEST_FAILED 0x144
 #define ATL_CNT_DRAIN_DONE 0x148
+#define ATL_CNT_DRAIN_DROPPED 0x14C
 
 /* Error codes (RUSER, BUSER and LOG_INFO.CODE) */
 #define ATL_ERR_NONE 0

@@ -20,7 +20,10 @@ module atl_health_chk #(
     input logic                                                       log_valid,
     input atl_pkg::err_code_e                                         log_code,
     input logic                 [atl_pkg::NUM_DRAINS-1:0]             drains_busy,
-    input logic                 [atl_pkg::NUM_DRAINS-1:0][DEST_W-1:0] drain_dest
+    input logic                 [atl_pkg::NUM_DRAINS-1:0][DEST_W-1:0] drain_dest,
+    input logic                                                       answer_valid,
+    input logic                 [atl_pkg::NUM_DRAINS-1:0]             answer_taken,
+    input logic                                                       drain_dropped
 );
 
   import atl_pkg::*;
@@ -69,7 +72,20 @@ module atl_health_chk #(
     end
   end
 
+  // Drain answers: at most one slot takes an answer, and a drop pulse
+  // follows exactly the answers that no slot took
+  a_answer_one_slot :
+  assert property ($onehot0(answer_taken));
+  a_answer_taken_valid :
+  assert property ((|answer_taken) |-> answer_valid);
+  a_drop_after_answer :
+  assert property (drain_dropped |-> $past(answer_valid) && !$past(|answer_taken));
+  a_drop_for_answer :
+  assert property (answer_valid && !(|answer_taken) |=> drain_dropped);
+
   // Coverage
+  c_drain_dropped :
+  cover property (drain_dropped);
   c_refused :
   cover property (cmd_refused);
   c_all_drains :
@@ -97,5 +113,8 @@ bind atl_health atl_health_chk #(
     .log_valid     (log.valid),
     .log_code      (log.rec.code),
     .drains_busy   (hcmd.drains_busy),
-    .drain_dest    (drain_dest)
+    .drain_dest    (drain_dest),
+    .answer_valid  (drain.answer_valid),
+    .answer_taken  (answer_taken),
+    .drain_dropped (drain_dropped)
 );

@@ -1,6 +1,6 @@
 // Assertions for atl_regs
 module atl_regs_chk #(
-    parameter int unsigned NUM_COUNTERS = 19,
+    parameter int unsigned NUM_COUNTERS = 20,
     parameter int unsigned LOG_COUNT_W = 4,
     parameter int unsigned NUM_INTS = 8
 ) (

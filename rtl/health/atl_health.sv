@@ -21,7 +21,8 @@ module atl_health #(
            atl_tick_if.client    timebase,
            atl_log_if.source     log,
            atl_pwr_if.health     pwr,
-    output atl_pkg::atl_evt_t    evt
+    output atl_pkg::atl_evt_t    evt,
+    output logic                 drain_dropped
 );
 
   import atl_pkg::*;
@@ -380,7 +381,8 @@ module atl_health #(
   end
 
   // Drain slot phases
-  logic [TIMER_W-1:0] drain_limit;
+  logic [   TIMER_W-1:0] drain_limit;
+  logic [NUM_DRAINS-1:0] answer_taken;
 
   assign drain_limit = (cfg.drain_timeout_ticks == '0) ? TIMER_W'(1) : cfg.drain_timeout_ticks;
 
@@ -396,6 +398,7 @@ module atl_health #(
                          cfg.session_valid & (drain.answer_session == cfg.session);
     assign timing = (drain_phase[s] == DRAIN_MARKER) || (drain_phase[s] == DRAIN_WAIT);
     assign expire_here = (drain_ticks[s] >= drain_limit);
+    assign answer_taken[s] = answer_here && (drain_phase[s] == DRAIN_WAIT);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -541,6 +544,19 @@ module atl_health #(
       evt_drain_done_q    <= slot_released_apply;
     end
   end
+
+  // Drain answers that start no release walk, one cycle after the answer
+  logic drain_dropped_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_dropped_q <= 1'b0;
+    end else if (drain.answer_valid || drain_dropped_q) begin
+      drain_dropped_q <= drain.answer_valid && !(|answer_taken);
+    end
+  end
+
+  assign drain_dropped = drain_dropped_q;
 
   always_comb begin
     evt               = '0;

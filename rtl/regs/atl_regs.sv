@@ -46,6 +46,7 @@ module atl_regs #(
     input atl_pkg::atl_evt_t evt_health,
     input atl_pkg::atl_evt_t evt_link,
     input atl_pkg::atl_evt_t evt_completer,
+    input logic              drain_dropped,
 
     output logic irq
 );
@@ -97,8 +98,9 @@ module atl_regs #(
   localparam logic [15:0] DRAIN_TIMEOUT_RESET = 16'd8400;
   localparam logic [15:0] IDLE_CYCLES_RESET = 16'd64;
 
-  // Event counters, in atl_evt_t field order
-  localparam int unsigned NUM_COUNTERS = 19;
+  // Event counters, in atl_evt_t field order. The drain-drop pulse has a port of its
+  // own, so the event struct that every unit drives stays as it is.
+  localparam int unsigned NUM_COUNTERS = 20;
   localparam int unsigned INC_W = 5;
   localparam int unsigned CNT_RSP_CLAIMED = 0;
   localparam int unsigned CNT_RSP_LATE = 1;
@@ -119,6 +121,7 @@ module atl_regs #(
   localparam int unsigned CNT_DEST_SUSPECT = 16;
   localparam int unsigned CNT_DEST_FAILED = 17;
   localparam int unsigned CNT_DRAIN_DONE = 18;
+  localparam int unsigned CNT_DRAIN_DROPPED = 19;
 
   // Interrupt bits
   localparam int unsigned NUM_INTS = 8;
@@ -159,6 +162,7 @@ module atl_regs #(
     fields[CNT_DEST_SUSPECT] = {1'b0, evt.dest_suspect};
     fields[CNT_DEST_FAILED] = {1'b0, evt.dest_failed};
     fields[CNT_DRAIN_DONE] = {1'b0, evt.drain_done};
+    fields[CNT_DRAIN_DROPPED] = '0;
     return fields;
   endfunction
 
@@ -491,6 +495,7 @@ module atl_regs #(
         inc[i] = inc[i] + INC_W'(fields[i]);
       end
     end
+    inc[CNT_DRAIN_DROPPED] = INC_W'(drain_dropped);
     for (int i = 0; i < NUM_COUNTERS; i++) begin
       inc_nonzero[i] = (inc[i] != '0);
     end

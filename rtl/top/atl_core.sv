@@ -96,6 +96,7 @@ module atl_core #(
   atl_pkg::atl_evt_t evt_link;
 
   logic [1:0] log_lost;
+  logic drain_dropped;
   logic [TAG_COUNT_W-1:0] tags_free;
   logic [TAG_COUNT_W-1:0] tags_quarantined;
 
@@ -183,20 +184,21 @@ module atl_core #(
   );
 
   atl_health u_health (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg),
-      .strike  (strike),
-      .walk    (walk),
-      .lookup0 (hl_map),
-      .lookup1 (hl_alloc),
-      .lookup2 (hl_tx),
-      .hcmd    (hcmd),
-      .drain   (drain),
-      .timebase(timebase),
-      .log     (log_health),
-      .pwr     (pwr),
-      .evt     (evt_health)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .strike       (strike),
+      .walk         (walk),
+      .lookup0      (hl_map),
+      .lookup1      (hl_alloc),
+      .lookup2      (hl_tx),
+      .hcmd         (hcmd),
+      .drain        (drain),
+      .timebase     (timebase),
+      .log          (log_health),
+      .pwr          (pwr),
+      .evt          (evt_health),
+      .drain_dropped(drain_dropped)
   );
 
   atl_link #(
@@ -269,6 +271,7 @@ module atl_core #(
       .evt_health      (evt_health),
       .evt_link        (evt_link),
       .evt_completer   (evt_completer),
+      .drain_dropped   (drain_dropped),
       .irq             (irq)
   );
 

@@ -55,7 +55,8 @@ module atl_health_tb #(
     output logic                           evt_dest_failed,
     output logic                           evt_drain_timeout,
     output logic                           evt_drain_done,
-    output logic                           evt_other_zero
+    output logic                           evt_other_zero,
+    output logic                           drain_dropped
 );
 
   atl_pkg::atl_cfg_t cfg;
@@ -151,20 +152,21 @@ module atl_health_tb #(
   atl_health #(
       .NUM_DEST(NUM_DEST)
   ) u_dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg),
-      .strike  (strike),
-      .hcmd    (hcmd),
-      .lookup0 (lookup0),
-      .lookup1 (lookup1),
-      .lookup2 (lookup2),
-      .walk    (walk),
-      .drain   (drain),
-      .timebase(timebase),
-      .log     (log),
-      .pwr     (pwr),
-      .evt     (evt)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .strike       (strike),
+      .hcmd         (hcmd),
+      .lookup0      (lookup0),
+      .lookup1      (lookup1),
+      .lookup2      (lookup2),
+      .walk         (walk),
+      .drain        (drain),
+      .timebase     (timebase),
+      .log          (log),
+      .pwr          (pwr),
+      .evt          (evt),
+      .drain_dropped(drain_dropped)
   );
 
 endmodule

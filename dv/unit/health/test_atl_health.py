@@ -101,6 +101,8 @@ class Bench:
         self.events = {"suspect": 0, "failed": 0, "drain_timeout": 0, "drain_done": 0}
         self.event_cycles = {"drain_timeout": [], "drain_done": []}
         self.refused = []
+        self.answers = []
+        self.drops = []
         self.inputs = {}
         self.tick_period = 4
         self.marker_ready = 1
@@ -168,6 +170,10 @@ class Bench:
                 if key in self.event_cycles:
                     self.event_cycles[key].append(self.cycle)
         assert int(dut.evt_other_zero.value) == 1
+        if values["answer_valid"]:
+            self.answers.append(self.cycle)
+        if int(dut.drain_dropped.value):
+            self.drops.append(self.cycle)
         assert int(dut.drain_busy.value) == int(int(dut.drains_busy.value) != 0)
         self.cycle += 1
 
@@ -382,6 +388,7 @@ async def test_force_fail_and_drain(dut):
         bench.drive(answer_valid=1, answer_src=src, answer_num=num, answer_session=session)
         await bench.run(4)
     assert len(bench.walk_requests) == 1
+    assert bench.drops == [cycle + 1 for cycle in bench.answers], "three answers dropped"
 
     # The answer starts a release walk and the destination stays DRAINING until it ends
     bench.drive(answer_valid=1, answer_src=dest, answer_num=0, answer_session=6)
@@ -396,6 +403,7 @@ async def test_force_fail_and_drain(dut):
     await bench.run(4)
     assert await bench.read(dest) == (HEALTHY, 0, 0)
     assert bench.events["drain_done"] == 1
+    assert len(bench.drops) == 3, "the drain's own answer was counted as dropped"
     assert int(dut.drains_busy.value) == 0 and int(dut.drain_busy.value) == 0
     assert bench.events["drain_timeout"] == 0
 
@@ -424,6 +432,7 @@ async def test_drain_timeout(dut):
     await bench.run(10)
     assert len(bench.walk_requests) == walks
     assert (await bench.read(dest))[0] == FAILED
+    assert bench.drops == [bench.answers[-1] + 1], "answer after the timeout not dropped"
 
     # The drain can be started again
     assert await bench.command(START_DRAIN, dest)
@@ -509,3 +518,53 @@ async def test_unknown_command(dut):
     assert len(bench.walk_requests) == walks
     assert len(bench.logs) == logs
     assert int(dut.drains_busy.value) == 0
+
+
+@cocotb.test()
+async def test_drain_dropped_pulse(dut):
+    """Every drain answer that starts no release gives one drop pulse, a cycle after the answer."""
+    bench = Bench(dut, timeout_ticks=3000)
+    await bench.start()
+    dests = [77, 600]
+    expected = []
+
+    async def answer(src, num, session=6, dropped=True):
+        bench.drive(answer_valid=1, answer_src=src, answer_num=num, answer_session=session)
+        await bench.step()
+        if dropped:
+            expected.append(bench.answers[-1] + 1)
+        await bench.run(3)
+        assert bench.drops == expected, f"drops {bench.drops}, expected {expected}"
+
+    # No drain in flight at all
+    await answer(dests[0], 0)
+
+    # Two drains in flight in slots 0 and 1
+    for dest in dests:
+        await fail_and_walk(bench, dest)
+        assert await bench.command(START_DRAIN, dest)
+    await bench.run(4)
+    assert [marker[1:] for marker in bench.markers] == [(dests[0], 0), (dests[1], 1)]
+
+    # Marker numbers of no drain in flight, a swapped marker, and no session
+    await answer(dests[0], 2)
+    await answer(dests[0], 3)
+    await answer(dests[1], 0)
+    dut.session_valid.value = 0
+    await answer(dests[1], 1)
+    dut.session_valid.value = 1
+
+    # Two answers in back-to-back cycles: slot 1's own, then a copy of it
+    bench.drive(answer_valid=1, answer_src=dests[1], answer_num=1, answer_session=6)
+    await bench.step()
+    bench.drive(answer_valid=1, answer_src=dests[1], answer_num=1, answer_session=6)
+    await bench.step()
+    expected.append(bench.answers[-1] + 1)
+    await bench.run(3)
+    assert bench.drops == expected
+    assert bench.walk_requests[-1][1:] == (dests[1], WALK_RELEASE)
+
+    # Slot 0's own answer is taken
+    await answer(dests[0], 0, dropped=False)
+    assert bench.walk_requests[-1][1:] == (dests[0], WALK_RELEASE)
+    assert len(bench.drops) == 6
