@@ -89,6 +89,13 @@ When the free list is empty, ingress waits while any tag is PENDING or OUTSTANDI
 
 The TX stage takes the request queue in order. Reads and drain markers go to the header lane and writes to the data lane with their buffered beats. A head whose tag is ABORTED_UNSENT is discarded. A PENDING head whose destination is FAILED is first aborted by the table, which completes it with NOT_SENT, and is then discarded. Otherwise the head waits for credit and a session, and goes out on the table's grant.
 
+Error log records
+-----------------
+
+A timeout abort is captured by the table with its error code, tag, generation and destination. The AXI ID and address live in the context RAM, whose single read port the matcher uses for every response header, so the record cannot always be finished at once. ``atl_ort_log`` keeps the captured records in an 8-entry queue of flops, lane 0 ahead of lane 1 when both capture in one cycle. In every cycle in which the matcher leaves the port idle, the oldest entry reads its context, leaves the queue and goes to the register block one cycle later with the read data. The queue is as deep as the log, so a full queue would fill an empty log by itself, and dropping the next capture loses nothing that the log could have kept.
+
+A queued tag can be released while it waits (a late response or a drain), and a new allocation would then overwrite its context. We do not hold back the release itself, because the release path into the free list is one of the tighter paths in the table. Instead the free-list head is compared with the eight queued tags, and the table does not offer the head while it matches. The hold ends in the cycle after the context read, so the allocation's write never meets the read. Allocation can pause behind a held head for as long as responses keep the port busy. No new request is sent during the pause, so the stream of responses ends within a round trip and the hold cannot deadlock, unless the link keeps delivering response headers that no request asked for. For example, with 12 timeouts on consecutive cycles under full-rate responses, the first 8 wait in the queue, the last 4 are dropped and counted, and the 8 records reach the log one per cycle once the responses pause.
+
 Response path
 -------------
 
@@ -115,7 +122,7 @@ The sweep also runs destination walks. Up to four destinations join a pass at wo
 Destination health
 ------------------
 
-Each destination has a state and a 4-bit strike counter in flops, so strikes and clears never compete for a RAM port. A successful timeout adds a strike and a claimed response clears the destination's strikes. Entering FAILED starts an abort walk, writes one log record and raises the interrupt. A drain sends a marker through the request queue behind every earlier request. Its answer starts a release walk, and the destination stays DRAINING until that walk has finished, so no new request to it can be released by the old walk.
+Each destination has a state and a 4-bit strike counter in flops, so strikes and clears never compete for a RAM port. A successful timeout adds a strike and a claimed response clears the destination's strikes. Entering FAILED starts an abort walk, writes one log record and raises the interrupt. A drain sends a marker through the request queue behind every earlier request. Its answer starts a release walk, and the destination stays DRAINING until that walk has finished, so no new request to it can be released by the old walk. An answer that no drain slot takes (wrong marker, source or session, or a drain that is no longer waiting) gives a drop pulse on a port of its own one cycle later, which the register block counts in ``CNT_DRAIN_DROPPED``.
 
 Completer
 ---------
