@@ -263,13 +263,10 @@ module atl_ort #(
   logic             free_head_valid;
   logic [TAG_W-1:0] free_head_tag;
   logic             release_busy;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Free-list pushes are only observed by the bound checker
   logic             push_valid;
   logic             push_ready;
   logic [TAG_W-1:0] push_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic             log_free_held;
+  logic             log_free_blocked;
   logic [TAG_W-1:0] log_tag;
 
   atl_ort_free #(
@@ -290,9 +287,9 @@ module atl_ort #(
       .free_count   (tags_free)
   );
 
-  // A tag whose log record still needs its context is held back, so that a new
-  // allocation cannot overwrite the context before it has been read
-  assign alloc.free_valid = free_head_valid && !log_free_held;
+  // No allocation while a tag whose log record still needs its context is in
+  // the free list, so that the allocation cannot overwrite that context
+  assign alloc.free_valid = free_head_valid && !log_free_blocked;
   assign alloc.free_tag   = free_head_tag;
   assign alloc.free_gen   = gen_q[free_head_tag] + 1'b1;
 
@@ -373,8 +370,9 @@ module atl_ort #(
       .read_en      (log_read_en),
       .read_tag     (log_tag),
       .read_data    (atl_pkg::atl_ctx_t'(ctx_rd_bits)),
-      .free_tag     (free_head_tag),
-      .free_held    (log_free_held),
+      .push_valid   (push_valid && push_ready),
+      .push_tag     (push_tag),
+      .free_blocked (log_free_blocked),
       .lost         (log_lost),
       .log          (log)
   );

@@ -1,8 +1,8 @@
 // Error log records of timeout aborts. Captures from both abort lanes go into
 // an 8-entry queue in capture order, lane 0 first. The oldest entry reads its
 // context (AXI ID and address) in a cycle the matcher leaves the context RAM
-// port idle and leaves as a record one cycle later. A queued tag is kept from
-// allocation until its read, because the allocation would overwrite the context.
+// port idle and leaves as a record one cycle later. While a queued tag sits in
+// the free list, allocation is blocked, because it would overwrite the context.
 module atl_ort_log #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST,
@@ -24,8 +24,9 @@ module atl_ort_log #(
     // The record takes only the AXI ID and address from the context
     input  atl_pkg::atl_ctx_t                          read_data,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic               [TAG_W-1:0]             free_tag,
-    output logic                                       free_held,
+    input  logic                                       push_valid,
+    input  logic               [TAG_W-1:0]             push_tag,
+    output logic                                       free_blocked,
     output logic               [      1:0]             lost,
            atl_log_if.source                           log
 );
@@ -122,14 +123,31 @@ module atl_ort_log #(
     end
   end
 
-  // Allocation hold
-  logic [QUEUE_DEPTH-1:0] held_match;
+  // Allocation block. A queued tag can be released by a late response or a
+  // drain and pushed into the free list. We mark its entry at the push and
+  // block every allocation until the entry has read its context. The mark is
+  // a flop, so the block stays off the allocation path, and it is set a cycle
+  // after the push, before the free FIFO can show the tag at its head.
+  logic [QUEUE_DEPTH-1:0] freed_q;
 
-  for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_held
-    assign held_match[e] = entry_valid_q[e] && (entry_q[e].tag == free_tag);
+  for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_freed
+    logic written;
+    logic pushed;
+
+    assign written = (accept[0] && (write_ptr_q == PTR_W'(e))) ||
+        (accept[1] && (second_ptr == PTR_W'(e)));
+    assign pushed  = push_valid && entry_valid_q[e] && (entry_q[e].tag == push_tag);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        freed_q[e] <= 1'b0;
+      end else if (written || pushed) begin
+        freed_q[e] <= !written;
+      end
+    end
   end
 
-  assign free_held = |held_match;
+  assign free_blocked = |(entry_valid_q & freed_q);
 
   // Record out in the cycle the context arrives
   logic   out_valid_q;
