@@ -92,9 +92,9 @@ The TX stage takes the request queue in order. Reads and drain markers go to the
 Error log records
 -----------------
 
-A timeout abort is captured by the table with its error code, tag, generation and destination. The AXI ID and address live in the context RAM, whose single read port the matcher uses for every response header, so the record cannot always be finished at once. ``atl_ort_log`` keeps the captured records in an 8-entry queue of flops, lane 0 ahead of lane 1 when both capture in one cycle. In every cycle in which the matcher leaves the port idle, the oldest entry reads its context, leaves the queue and goes to the register block one cycle later with the read data. The queue is as deep as the log, so a full queue would fill an empty log by itself, and dropping the next capture loses nothing that the log could have kept.
+A timeout abort is captured by the table with its error code, tag, generation and destination. The AXI ID and address live in the context RAM, whose single read port the matcher uses for every response header, so the record cannot always be finished at once. ``atl_ort_log`` keeps the captured records in an 8-entry queue of flops, lane 0 ahead of lane 1 when both capture in one cycle. In every cycle in which the matcher leaves the port idle, the oldest entry reads its context, leaves the queue and goes to the register block one cycle later with the read data. The queue is as deep as the log, so a full queue would fill an empty log by itself, and a capture that finds it full would find the log full too unless software pops in the meantime. For example, with 12 timeouts on consecutive cycles under full-rate responses, the first 8 wait in the queue, the last 4 are dropped and counted, and the 8 records reach the log one per cycle once the responses pause.
 
-A queued tag can be released while it waits (a late response or a drain, once its abort has been returned on AXI), and a new allocation would then overwrite its context. We hold back neither the release nor the free-list head, because both would put comparators on the release and allocation paths, which are among the tightest in the block. Instead the queue compares each tag pushed into the free list with its entries and marks a match. While any valid entry is marked, the table offers no tag at all. The mark is a flop set in the cycle after the push, and the free FIFO needs at least that long to show the tag at its head. The block ends in the cycle after the entry's context read, so the allocation's write never meets the read. The case is rare, because it needs the late response and the AXI return both to land while the record waits, and it costs only a pause in allocation for as long as responses keep the port busy. No new request is sent during the pause, so the stream of responses ends within a round trip and the hold cannot deadlock, unless the link keeps delivering response headers that no request asked for. For example, with 12 timeouts on consecutive cycles under full-rate responses, the first 8 wait in the queue, the last 4 are dropped and counted, and the 8 records reach the log one per cycle once the responses pause.
+A queued tag can be released while it waits (a late response or a drain, once its abort has been returned on AXI), and a new allocation would then overwrite its context. We hold back neither the release nor the free-list head, because both would put comparators on the release and allocation paths, which are among the tightest in the block. Instead the queue compares each tag pushed into the free list with its entries and marks a match. While any valid entry is marked, the table offers no tag at all. The mark is a flop set in the cycle after the push, and the free FIFO needs at least that long to show the tag at its head. The block ends in the cycle after the entry's context read, so the allocation's write never meets the read. The case is rare, because it needs the late response and the AXI return both to land while the record waits, and it costs only a pause in allocation for as long as responses keep the port busy. No new request is sent during the pause, so the stream of responses ends within a round trip and the block cannot deadlock, unless the link keeps delivering response headers that no request asked for.
 
 Response path
 -------------
