@@ -1,9 +1,9 @@
 // Timeout engine. Allocation stamps each tag's timer entry with its class's
 // current epoch, and a sweep reads one timer word per cycle while any tag is
-// live or a walk is queued, marking due entries in an expired map and walk
-// hits in per-walk maps. Two lanes (reads, writes) drain the maps into the
-// table one event per cycle each. Every map is ANDed with the table's live or
-// quarantined vector each cycle, so a mark dies with its request.
+// live or a walk is queued. The word is judged the next cycle and its due
+// entries and walk hits are registered, then set into the expired map and
+// the per-walk maps a cycle later. Two lanes (reads, writes) drain the maps
+// into the table one event per cycle each.
 module atl_timeout #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST,
@@ -81,32 +81,55 @@ module atl_timeout #(
 
   assign timebase.tick = tick;
 
-  // Timer entry written at allocation
-  logic         [     WORD_W-1:0] alloc_word;
-  logic         [ENTRY_IDX_W-1:0] alloc_slot;
-  timer_entry_t                   alloc_entry;
-  logic         [      RAM_W-1:0] alloc_mask;
+  // Timer write stage
+  //
+  // The allocation is registered before the RAM, so the RAM's write port
+  // moves only when a tag is allocated and never follows the epoch counters.
+  logic         [          WORD_W-1:0] alloc_word;
+  logic         [     ENTRY_IDX_W-1:0] alloc_slot;
+  logic                                write_valid_q;
+  logic         [          WORD_W-1:0] write_word_q;
+  logic         [     ENTRY_IDX_W-1:0] write_slot_q;
+  logic         [ENTRIES_PER_WORD-1:0] write_select_q;
+  timer_entry_t                        write_entry_q;
+  logic         [           RAM_W-1:0] write_mask;
 
-  assign alloc_word         = alloc.tag[TAG_W-1:ENTRY_IDX_W];
-  assign alloc_slot         = alloc.tag[ENTRY_IDX_W-1:0];
-  assign alloc_entry.issue  = epoch[alloc.tclass];
-  assign alloc_entry.tclass = alloc.tclass;
-  assign alloc_entry.dest   = alloc.dest;
-  assign alloc_entry.write  = alloc.write;
-  assign alloc_entry.len    = alloc.len;
-  assign alloc_mask         = RAM_W'({ENTRY_W{1'b1}}) << (alloc_slot * ENTRY_W);
+  assign alloc_word = alloc.tag[TAG_W-1:ENTRY_IDX_W];
+  assign alloc_slot = alloc.tag[ENTRY_IDX_W-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else if (alloc.valid || write_valid_q) begin
+      write_valid_q <= alloc.valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc.valid) begin
+      write_word_q         <= alloc_word;
+      write_slot_q         <= alloc_slot;
+      write_select_q       <= ENTRIES_PER_WORD'(1) << alloc_slot;
+      write_entry_q.issue  <= epoch[alloc.tclass];
+      write_entry_q.tclass <= alloc.tclass;
+      write_entry_q.dest   <= alloc.dest;
+      write_entry_q.write  <= alloc.write;
+      write_entry_q.len    <= alloc.len;
+    end
+  end
+
+  assign write_mask = RAM_W'({ENTRY_W{1'b1}}) << (write_slot_q * ENTRY_W);
 
   // Sweep read
-  logic                           sweep_run;
-  logic         [     WORD_W-1:0] sweep_word;
-  logic         [      RAM_W-1:0] ram_rd_data;
-  logic                           read_valid_q;
-  logic         [     WORD_W-1:0] read_word_q;
-  logic                           forward_q;
-  logic         [ENTRY_IDX_W-1:0] forward_slot_q;
-  timer_entry_t                   forward_entry_q;
-  logic                           walk_queued;
-  logic         [  NUM_WALKS-1:0] walk_sweeping;
+  logic                                sweep_run;
+  logic         [          WORD_W-1:0] sweep_word;
+  logic         [           RAM_W-1:0] ram_rd_data;
+  logic                                read_valid_q;
+  logic         [          WORD_W-1:0] read_word_q;
+  logic         [ENTRIES_PER_WORD-1:0] forward_hit_q;
+  timer_entry_t                        forward_entry_q;
+  logic                                walk_queued;
+  logic         [       NUM_WALKS-1:0] walk_sweeping;
 
   assign sweep_run = tagstate.any_live | walk_queued;
 
@@ -118,21 +141,37 @@ module atl_timeout #(
       .rd_en  (sweep_run),
       .rd_addr(sweep_word),
       .rd_data(ram_rd_data),
-      .wr_en  (alloc.valid),
-      .wr_addr(alloc_word),
-      .wr_data({ENTRIES_PER_WORD{alloc_entry}}),
-      .wr_mask(alloc_mask)
+      .wr_en  (write_valid_q),
+      .wr_addr(write_word_q),
+      .wr_data({ENTRIES_PER_WORD{write_entry_q}}),
+      .wr_mask(write_mask)
   );
+
+  // Forwarding into the judge stage
+  //
+  // The RAM returns the old word while that word is written. An allocation
+  // one cycle before the read is being written as the word is read, so we
+  // keep its entry. One made in the read cycle is still in the write stage
+  // while the word is judged and is merged from there. One made in the
+  // judge cycle needs no merge, because its tag is free in that cycle and
+  // the judge mask drops whatever the old entry says. The slot selects come
+  // from a one-hot copy of the write slot, because the decode of write_slot_q
+  // also drives the whole write mask and is slow.
+  logic                        forward_word;
+  logic [ENTRIES_PER_WORD-1:0] merge_hit;
+
+  assign forward_word = sweep_run & write_valid_q & (write_word_q == sweep_word);
+  assign merge_hit    = (write_valid_q && (write_word_q == read_word_q)) ? write_select_q : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      sweep_word   <= '0;
-      read_valid_q <= 1'b0;
-      read_word_q  <= '0;
-      forward_q    <= 1'b0;
+      sweep_word    <= '0;
+      read_valid_q  <= 1'b0;
+      read_word_q   <= '0;
+      forward_hit_q <= '0;
     end else if (sweep_run || read_valid_q) begin
-      read_valid_q <= sweep_run;
-      forward_q    <= sweep_run & alloc.valid & (alloc_word == sweep_word);
+      read_valid_q  <= sweep_run;
+      forward_hit_q <= forward_word ? write_select_q : '0;
       if (sweep_run) begin
         sweep_word  <= sweep_word + 1'b1;
         read_word_q <= sweep_word;
@@ -140,12 +179,9 @@ module atl_timeout #(
     end
   end
 
-  // The RAM returns the old word on a same-cycle write, so we keep the new
-  // entry and merge it below.
   always_ff @(posedge clk) begin
-    if (sweep_run && alloc.valid && (alloc_word == sweep_word)) begin
-      forward_slot_q  <= alloc_slot;
-      forward_entry_q <= alloc_entry;
+    if (forward_word) begin
+      forward_entry_q <= write_entry_q;
     end
   end
 
@@ -161,11 +197,11 @@ module atl_timeout #(
   for (genvar i = 0; i < ENTRIES_PER_WORD; i++) begin : g_entry
     always_comb begin
       word_entry[i] = ram_rd_data[i*ENTRY_W+:ENTRY_W];
-      if (forward_q && (forward_slot_q == ENTRY_IDX_W'(i))) begin
+      if (forward_hit_q[i]) begin
         word_entry[i] = forward_entry_q;
       end
-      if (alloc.valid && (alloc_word == read_word_q) && (alloc_slot == ENTRY_IDX_W'(i))) begin
-        word_entry[i] = alloc_entry;
+      if (merge_hit[i]) begin
+        word_entry[i] = write_entry_q;
       end
     end
 
@@ -177,7 +213,59 @@ module atl_timeout #(
     end
   end
 
-  // Marks from this word
+  // Mark stage
+  //
+  // A mark is kept only if its tag is live (quarantined, for a release walk)
+  // both in the judge cycle and in the cycle it is set into a map. A tag
+  // always spends a cycle free between two requests, so the two checks see
+  // one owner, and an entry judged while its tag is being reallocated never
+  // marks the new request.
+  logic [ENTRIES_PER_WORD-1:0]                       word_live;
+  logic [ENTRIES_PER_WORD-1:0]                       word_quarantined;
+  logic                                              mark_valid_q;
+  logic [          WORD_W-1:0]                       mark_word_q;
+  logic [ENTRIES_PER_WORD-1:0]                       mark_due_q;
+  logic [       NUM_WALKS-1:0][ENTRIES_PER_WORD-1:0] mark_walk_q;
+  logic [       NUM_WALKS-1:0]                       mark_walk_pending;
+
+  assign word_live        = tagstate.live[{read_word_q, ENTRY_IDX_W'(0)}+:ENTRIES_PER_WORD];
+  assign word_quarantined = tagstate.quarantined[{read_word_q, ENTRY_IDX_W'(0)}+:ENTRIES_PER_WORD];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mark_valid_q <= 1'b0;
+    end else if (read_valid_q || mark_valid_q) begin
+      mark_valid_q <= read_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_q) begin
+      mark_word_q <= read_word_q;
+      mark_due_q  <= entry_due & word_live;
+    end
+  end
+
+  for (genvar s = 0; s < NUM_WALKS; s++) begin : g_mark_walk
+    logic [ENTRIES_PER_WORD-1:0] word_keep;
+    logic [ENTRIES_PER_WORD-1:0] word_hit;
+
+    assign word_keep = (walk_kind[s] == WALK_RELEASE) ? word_quarantined : word_live;
+
+    for (genvar i = 0; i < ENTRIES_PER_WORD; i++) begin : g_hit
+      assign word_hit[i] = entry_walk_hit[i][s];
+    end
+
+    always_ff @(posedge clk) begin
+      if (read_valid_q) begin
+        mark_walk_q[s] <= word_hit & word_keep;
+      end
+    end
+
+    assign mark_walk_pending[s] = mark_valid_q & (|mark_walk_q[s]);
+  end
+
+  // Marks from the stage
   logic [ NUM_TAGS-1:0]               expired_set;
   logic [NUM_WALKS-1:0][NUM_TAGS-1:0] walk_set;
 
@@ -185,9 +273,9 @@ module atl_timeout #(
     expired_set = '0;
     walk_set    = '0;
     for (int i = 0; i < ENTRIES_PER_WORD; i++) begin
-      expired_set[{read_word_q, ENTRY_IDX_W'(i)}] = entry_due[i];
+      expired_set[{mark_word_q, ENTRY_IDX_W'(i)}] = mark_valid_q & mark_due_q[i];
       for (int s = 0; s < NUM_WALKS; s++) begin
-        walk_set[s][{read_word_q, ENTRY_IDX_W'(i)}] = entry_walk_hit[i][s];
+        walk_set[s][{mark_word_q, ENTRY_IDX_W'(i)}] = mark_valid_q & mark_walk_q[s][i];
       end
     end
   end
@@ -248,12 +336,15 @@ module atl_timeout #(
     end
   end
 
-  assign candidates = expired_q | walk_abort_any | walk_release_any;
+  // Only tags still in their marked state are offered, so a lane never holds
+  // a tag whose request ended in the cycle before the offer
+  assign candidates = ((expired_q | walk_abort_any) & tagstate.live) |
+      (walk_release_any & tagstate.quarantined);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       expired_q <= '0;
-    end else if (read_valid_q || (|expired_q)) begin
+    end else if (mark_valid_q || (|expired_q)) begin
       expired_q <= (expired_q | expired_set) & tagstate.live & ~emit_clear;
     end
   end
@@ -266,7 +357,7 @@ module atl_timeout #(
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         walk_map_q[s] <= '0;
-      end else if (read_valid_q || (|walk_map_q[s])) begin
+      end else if (mark_valid_q || (|walk_map_q[s])) begin
         walk_map_q[s] <= (walk_map_q[s] | walk_set[s]) & walk_keep & ~emit_clear;
       end
     end
@@ -448,7 +539,7 @@ module atl_timeout #(
     assign walk_sweeping[s]  = read_valid_q & ((walk_phase[s] == WALK_PASS) |
                                               ((walk_phase[s] == WALK_WAIT) & pass_start));
     assign walk_map_empty[s] = ~|walk_map_q[s];
-    assign walk_finished[s] = (walk_phase[s] == WALK_END) & walk_map_empty[s];
+    assign walk_finished[s]  = (walk_phase[s] == WALK_END) & walk_map_empty[s] & ~mark_walk_pending[s];
   end
 
   always_comb begin
