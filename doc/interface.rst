@@ -384,7 +384,7 @@ A request that gets no local response within its local timeout is answered with 
 Low power
 ---------
 
-When no tag is pending, outstanding or quarantined, every queue is empty, no drain is in flight and the completer is idle, for IDLE_CYCLES consecutive cycles, the block raises ``lp_req``. IDLE_CYCLES = 0 keeps the block out of low power. The link layer raises ``lp_ack`` once it is in its low-power state. The handshake has four phases: ``lp_req`` falls only after ``lp_ack`` has risen, and nothing is sent until ``lp_ack`` has fallen again. Nothing is allocated or sent while ``lp_req`` is high. Any AXI request, RX beat, busy completer slot or waiting TX message makes the block drop ``lp_req``. The link layer can also leave on its own by dropping ``lp_ack``, after which ``lp_req`` falls too. An inbound request that arrives in any cycle of the handshake is answered once ``lp_ack`` has fallen.
+When no tag is pending, outstanding or quarantined, every queue is empty, no drain is in flight and the completer is idle, for IDLE_CYCLES consecutive cycles, the block raises ``lp_req``. IDLE_CYCLES = 0 keeps the block out of low power. The link layer raises ``lp_ack`` once it is in its low-power state. The handshake has four phases: ``lp_req`` falls only after ``lp_ack`` has risen, and nothing is sent until ``lp_ack`` has fallen again. Nothing is allocated or sent while ``lp_req`` is high. Any AXI request, RX beat, busy completer slot, drain in flight (such as one that software starts while ``lp_req`` is high) or waiting TX message makes the block drop ``lp_req``. The link layer can also leave on its own by dropping ``lp_ack``, after which ``lp_req`` falls too. An inbound request that arrives in any cycle of the handshake is answered once ``lp_ack`` has fallen.
 
 Where requests meet
 -------------------

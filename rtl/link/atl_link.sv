@@ -142,7 +142,10 @@ module atl_link #(
   assign quiet = tl_ready & ~tagstate.any_busy & ~pwr.ingress_busy & ~pwr.rob_busy &
       ~pwr.drain_busy & ~pwr.completer_busy & ~pwr.axi_activity & ~rx_beat & rx_empty &
       ~rx_credit_owed & ~tx_busy;
-  assign wake = pwr.axi_activity | rx_beat | ~rx_empty | pwr.completer_busy | tx_busy;
+  // A drain started in low power must wake the link, because its marker is
+  // allocated like a request and nothing is allocated while lp_block is high
+  assign wake = pwr.axi_activity | rx_beat | ~rx_empty | pwr.completer_busy | pwr.drain_busy |
+      tx_busy;
 
   atl_link_pwr u_pwr (
       .clk        (clk),
