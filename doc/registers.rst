@@ -193,12 +193,12 @@ Register map
      - ``LOG_ADDR_LO``
      - RO
      - 0
-     - Oldest record: address bits 31:0
+     - Oldest record: message address bits 31:0
    * - 0x0D4
      - ``LOG_ADDR_HI``
      - RO
      - 0
-     - Oldest record: address bits 63:32
+     - Oldest record: message address bits 63:32
    * - 0x0D8
      - ``LOG_POP``
      - WO
@@ -382,9 +382,12 @@ Software reads ``LOG_STATUS``, then the oldest record through ``LOG_INFO``,
 ``LOG_POP`` to remove it. With an empty log these registers read 0 and a pop
 does nothing.
 
-The table completes its record with the request's AXI ID and address, which
-it reads from the context RAM. The response path reads the same RAM for
-every response header, so the table queues up to 8 captured records and
+The table completes its record with the request's AXI ID and message
+address, which it reads from the context RAM. The message address is the
+offset inside the destination's window that the request carried, so
+``LOG_DEST`` and ``LOG_ADDR`` together name the remote location that did not
+answer. The response path reads the same RAM for every response header, so
+the table queues up to 8 captured records and
 reads the context for the oldest one in a cycle without a response header.
 When both abort lanes capture in one cycle, lane 0 (reads) is queued first.
 The table's records reach the log in order of capture, but under a steady

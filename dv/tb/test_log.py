@@ -119,8 +119,8 @@ def check_records(env, records, requests):
                    f"record {position} (tag {match.tag}) has code {record['code']}, expected {int(code)}")
         env.expect(record["dest"] == match.dest,
                    f"record {position} (tag {match.tag}) has destination {record['dest']:#x}, expected {match.dest:#x}")
-        env.expect(record["addr"] == match.addr,
-                   f"record {position} (tag {match.tag}) has address {record['addr']:#x}, expected {match.addr:#x}")
+        env.expect(record["addr"] == match.offset,
+                   f"record {position} (tag {match.tag}) has address {record['addr']:#x}, expected {match.offset:#x}")
         env.expect(record["id"] == match.axi_id,
                    f"record {position} (tag {match.tag}) has ID {record['id']}, expected {match.axi_id}")
 
@@ -441,8 +441,7 @@ async def tag_reuse_case(env, sent):
     after, so their records wait in the table while their tags come free,
     unsent ones on their AXI return and sent ones on their late responses.
     Every record must still show its own request. Window 0 starts at address
-    0, so the record address is the same whether it holds the AXI address or
-    the offset.
+    0, so the record's message address equals the AXI address here.
     """
     await env.bring_up(windows=4)
     await env.set_thresholds(15, 15)
