@@ -22,7 +22,18 @@ module atl_completer_chk (
     input logic         wready,
     input logic [576:0] w_payload,
     input logic         rready,
-    input logic         bready
+    input logic         bready,
+    input logic         rvalid,
+    input logic [  7:0] rid,
+    input logic         rlast,
+    input logic         bvalid,
+    input logic [  7:0] bid,
+    input logic         alloc,
+    input logic [  7:0] alloc_slot,
+    input logic         sent_valid,
+    input logic [  7:0] sent_slot,
+    input logic [  1:0] sent_status,
+    input logic [255:0] busy
 );
 
   import atl_pkg::*;
@@ -143,6 +154,122 @@ module atl_completer_chk (
     end
   end
 
+  // Slot model
+  //
+  // Every request also has a record under the slot it was given, because a source
+  // can reuse a tag after a timeout response while local memory still owes the old
+  // request. Local memory answers each ID in order per channel, so the slot that an
+  // R burst or a B belongs to is found from per-ID sequence numbers.
+  localparam int unsigned SEQ_W = 9;
+
+  logic [NUM_CPL_SLOTS-1:0] taken_q;
+  logic [NUM_CPL_SLOTS-1:0] slot_sent_q;
+  logic [NUM_CPL_SLOTS-1:0] mem_done_q;
+  logic [NUM_CPL_SLOTS-1:0] slot_write_q;
+  logic [          7:0]     slot_id_q    [NUM_CPL_SLOTS];
+  logic [    SEQ_W-1:0]     slot_seq_q   [NUM_CPL_SLOTS];
+  logic [    SEQ_W-1:0]     in_seq_q     [2][256];
+  logic [    SEQ_W-1:0]     answered_q   [2][256];
+  logic [NUM_CPL_SLOTS-1:0] busy_q;
+  logic [NUM_CPL_SLOTS-1:0] slot_done;
+  logic [NUM_CPL_SLOTS-1:0] slot_open;
+  logic [          7:0]     r_slot;
+  logic [          7:0]     b_slot;
+  logic                     in_write_req;
+
+  assign in_write_req = in_hdr.mtype == MSG_WR_REQ;
+  assign slot_done = slot_sent_q & mem_done_q;
+  assign slot_open = taken_q & ~slot_done;
+
+  always_comb begin
+    r_slot = '0;
+    b_slot = '0;
+    for (int s = 0; s < NUM_CPL_SLOTS; s++) begin
+      if (taken_q[s] && !mem_done_q[s] && !slot_write_q[s] && slot_id_q[s] == rid &&
+          slot_seq_q[s] == answered_q[0][rid]) begin
+        r_slot = 8'(s);
+      end
+      if (taken_q[s] && !mem_done_q[s] && slot_write_q[s] && slot_id_q[s] == bid &&
+          slot_seq_q[s] == answered_q[1][bid]) begin
+        b_slot = 8'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      taken_q <= '0;
+      for (int i = 0; i < 256; i++) begin
+        in_seq_q[0][i] <= '0;
+        in_seq_q[1][i] <= '0;
+        answered_q[0][i] <= '0;
+        answered_q[1][i] <= '0;
+      end
+    end else begin
+      taken_q <= taken_q & ~slot_done;
+      if (sent_valid) begin
+        slot_sent_q[sent_slot] <= 1'b1;
+      end
+      if (rvalid && rready && rlast) begin
+        mem_done_q[r_slot] <= 1'b1;
+        answered_q[0][rid] <= answered_q[0][rid] + 1'b1;
+      end
+      if (bvalid && bready) begin
+        mem_done_q[b_slot] <= 1'b1;
+        answered_q[1][bid] <= answered_q[1][bid] + 1'b1;
+      end
+      if (alloc) begin
+        taken_q[alloc_slot] <= 1'b1;
+        slot_sent_q[alloc_slot] <= 1'b0;
+        mem_done_q[alloc_slot] <= 1'b0;
+        slot_write_q[alloc_slot] <= in_write_req;
+        slot_id_q[alloc_slot] <= in_hdr.src[7:0];
+        slot_seq_q[alloc_slot] <= in_seq_q[in_write_req][in_hdr.src[7:0]];
+        in_seq_q[in_write_req][in_hdr.src[7:0]] <= in_seq_q[in_write_req][in_hdr.src[7:0]] + 1'b1;
+      end
+    end
+    busy_q <= rst_n ? busy : '0;
+  end
+
+  // Responses and drain answers, the same rules as the model above in concurrent form
+  logic rsp_owed;
+  logic answer_ready;
+
+  always_comb begin
+    rsp_owed = owed[out_key];
+    answer_ready = 1'b0;
+    for (int m = 0; m < MAX_OPEN; m++) begin
+      if (open_valid[m] && open_src[m] == out_hdr.dst && open_marker[m] == out_hdr.marker &&
+          open_remaining[m] == 0) begin
+        answer_ready = 1'b1;
+      end
+    end
+  end
+
+  a_rsp_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_out |-> rsp_owed);
+
+  a_answer_after :
+  assert property (@(posedge clk) disable iff (!rst_n) answer_out |-> answer_ready);
+
+  // Slots are taken free and freed exactly once, after the response and the memory answer
+  a_rsp_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_valid |-> sent_status == RSP_TIMEOUT || mem_done_q[sent_slot]);
+
+  a_slot_alloc :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !slot_open[alloc_slot]);
+
+  a_slot_sent :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sent_valid |-> taken_q[sent_slot] && !slot_sent_q[sent_slot]);
+
+  a_slot_open :
+  assert property (@(posedge clk) disable iff (!rst_n) (slot_open & ~busy) == '0);
+
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) (busy_q & ~busy & ~slot_done) == '0);
+
   // AXI master handshakes
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
@@ -187,5 +314,16 @@ bind atl_completer atl_completer_chk u_completer_chk (
     .wready    (m_axi.wready),
     .w_payload ({m_axi.wdata, m_axi.wstrb, m_axi.wlast}),
     .rready    (m_axi.rready),
-    .bready    (m_axi.bready)
+    .bready    (m_axi.bready),
+    .rvalid    (m_axi.rvalid),
+    .rid       (8'(m_axi.rid)),
+    .rlast     (m_axi.rlast),
+    .bvalid    (m_axi.bvalid),
+    .bid       (8'(m_axi.bid)),
+    .alloc     (alloc),
+    .alloc_slot(8'(free_slot)),
+    .sent_valid(sent_valid),
+    .sent_slot (8'(sent_slot)),
+    .sent_status(u_tx.beat_status),
+    .busy      (256'(busy))
 );

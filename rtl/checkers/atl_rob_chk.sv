@@ -17,7 +17,11 @@ module atl_rob_chk #(
     localparam int unsigned CNT_W = $clog2(NUM_TOKENS + 1),
     localparam int unsigned MEMBER_W = ID_W - ID_W / 2,
     localparam int unsigned GROUP = 1 << MEMBER_W,
-    localparam int unsigned NUM_GROUPS = NUM_IDS / GROUP
+    localparam int unsigned NUM_GROUPS = NUM_IDS / GROUP,
+    localparam int unsigned LEN_W = atl_pkg::LEN_W,
+    localparam int unsigned MAX_BEATS = atl_pkg::MAX_BEATS,
+    parameter int unsigned READ_GAP = 8,
+    parameter int unsigned WRITE_GAP = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -39,6 +43,23 @@ module atl_rob_chk #(
     // Allocation
     input logic                 append_valid,
     input logic [  TOKEN_W-1:0] append_token,
+    input logic [     ID_W-1:0] append_id,
+    input logic                 append_write,
+    input logic [    LEN_W-1:0] append_len,
+    input logic [          7:0] append_axi_len,
+    input logic                 append_reserve,
+    input logic                 local_valid,
+    input logic [  TOKEN_W-1:0] local_token,
+    input logic [    RSV_W-1:0] rsv_avail,
+
+    // Completions and read beats as they arrive
+    input logic [NUM_CPL-1:0]              cpl_in_valid,
+    input logic [NUM_CPL-1:0][TOKEN_W-1:0] cpl_in_token,
+    input logic [NUM_CPL-1:0][        3:0] cpl_in_code,
+    input logic                            beat_in_valid,
+    input logic [  TAG_W-1:0]              beat_in_tag,
+    input logic [  LEN_W-1:0]              beat_in_index,
+    input logic [ DATA_W-1:0]              beat_in_data,
     input logic [NUM_LOCAL-1:0] local_free,
     input logic                 app_valid_q,
     input logic [  TOKEN_W-1:0] app_token_q,
@@ -65,6 +86,8 @@ module atl_rob_chk #(
     input logic [TOKEN_W-1:0] b_done_token,
     input logic               ret_valid,
     input logic [  TAG_W-1:0] ret_tag,
+    input logic               ret_out_valid,
+    input logic [  TAG_W-1:0] ret_out_tag,
 
     // Reservation and slots
     input logic [     RSV_W-1:0] rsv_q,
@@ -217,6 +240,243 @@ module atl_rob_chk #(
     end
   end
 
+  // Order model
+  //
+  // Each append takes the next sequence number of its ID and channel, and AXI must
+  // return the token whose number is the next one to return. The token expected on
+  // R or B is found from this model alone.
+  localparam int unsigned SEQ_W = $clog2(NUM_TOKENS) + 1;
+  localparam int unsigned CPL_LOCAL = 4;
+
+  logic [NUM_TOKENS-1:0]            live_q;
+  logic [NUM_TOKENS-1:0]            owed_q;
+  logic [NUM_TOKENS-1:0]            done_q;
+  logic [NUM_TOKENS-1:0]            m_write_q;
+  logic [ID_W-1:0]                  m_id_q    [NUM_TOKENS];
+  logic [SEQ_W-1:0]                 m_seq_q   [NUM_TOKENS];
+  logic [7:0]                       m_len_q   [NUM_TOKENS];
+  logic [3:0]                       m_code_q  [NUM_TOKENS];
+  logic [LEN_W:0]                   m_beats_q [NUM_TOKENS];
+  logic [DATA_W-1:0]                m_data_q  [NUM_TAGS][MAX_BEATS];
+  logic [SEQ_W-1:0]                 app_seq_q [2][NUM_IDS];
+  logic [SEQ_W-1:0]                 ret_seq_q [2][NUM_IDS];
+  logic [7:0]                       r_beat_q  [NUM_IDS];
+
+  logic                  r_accept;
+  logic                  b_accept;
+  logic                  r_finish;
+  logic [TOKEN_W-1:0]    r_token;
+  logic                  r_found;
+  logic [TOKEN_W-1:0]    b_token;
+  logic                  b_found;
+  logic [1:0]            returnable;
+  logic [NUM_CPL-1:0]    cpl_ok;
+  logic                  beat_ok;
+  logic                  r_has_data;
+  logic [DATA_W-1:0]     r_data_expected;
+
+  logic [TOKEN_W-1:0]    beat_token;
+  logic [TOKEN_W-1:0]    ret_token;
+
+  assign r_accept = r_valid && r_ready;
+  assign b_accept = b_valid && b_ready;
+  assign beat_token = TOKEN_W'(beat_in_tag);
+  assign ret_token = TOKEN_W'(ret_out_tag);
+
+  always_comb begin
+    r_token = '0;
+    r_found = 1'b0;
+    b_token = '0;
+    b_found = 1'b0;
+    returnable = '0;
+    for (int t = 0; t < NUM_TOKENS; t++) begin
+      if (live_q[t] && m_seq_q[t] == ret_seq_q[m_write_q[t]][m_id_q[t]]) begin
+        if (!m_write_q[t] && m_id_q[t] == r_id) begin
+          r_token = TOKEN_W'(t);
+          r_found = 1'b1;
+        end
+        if (m_write_q[t] && m_id_q[t] == b_id) begin
+          b_token = TOKEN_W'(t);
+          b_found = 1'b1;
+        end
+        if (done_q[t]) begin
+          returnable[m_write_q[t]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign r_finish = r_accept && r_beat_q[r_id] == m_len_q[r_token];
+  assign r_has_data = r_token < TOKEN_W'(NUM_TAGS) && m_code_q[r_token] == 4'(atl_pkg::ERR_NONE);
+  assign r_data_expected = r_has_data ?
+      m_data_q[r_token[TAG_W-1:0]][r_beat_q[r_id][LEN_W-1:0]] : '0;
+
+  // Neighbour rules: a completion names a live token without one (a local token may
+  // complete in its append cycle), a link read completes without error after all of
+  // its beats and with an error before any, and beats come in order before that.
+  always_comb begin
+    for (int i = 0; i < NUM_CPL; i++) begin
+      logic [TOKEN_W-1:0] token;
+      logic [LEN_W:0] beats;
+      logic appended;
+      token = cpl_in_token[i];
+      appended = append_valid && append_token == token;
+      beats = m_beats_q[token] + (LEN_W + 1)'(beat_in_valid && TOKEN_W'(beat_in_tag) == token);
+      cpl_ok[i] = token < TOKEN_W'(NUM_TOKENS) &&
+          ((live_q[token] && !appended) ||
+           (i == CPL_LOCAL && appended && token >= TOKEN_W'(NUM_TAGS))) &&
+          (!done_q[token] || appended);
+      for (int j = 0; j < i; j++) begin
+        if (cpl_in_valid[j] && cpl_in_token[j] == token) begin
+          cpl_ok[i] = 1'b0;
+        end
+      end
+      if (token < TOKEN_W'(NUM_TAGS) && !m_write_q[token] && !appended) begin
+        if (cpl_in_code[i] == 4'(atl_pkg::ERR_NONE)) begin
+          cpl_ok[i] &= beats == (LEN_W + 1)'(m_len_q[token]) + 1'b1;
+        end else begin
+          cpl_ok[i] &= beats == '0;
+        end
+      end
+    end
+    beat_ok = live_q[beat_token] && !m_write_q[beat_token] && !done_q[beat_token] &&
+        beat_in_index <= LEN_W'(m_len_q[beat_token]) &&
+        m_beats_q[beat_token] <= (LEN_W + 1)'(m_len_q[beat_token]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_q <= '0;
+      owed_q <= '0;
+      done_q <= '0;
+      for (int i = 0; i < NUM_IDS; i++) begin
+        app_seq_q[0][i] <= '0;
+        app_seq_q[1][i] <= '0;
+        ret_seq_q[0][i] <= '0;
+        ret_seq_q[1][i] <= '0;
+        r_beat_q[i] <= '0;
+      end
+    end else begin
+      if (r_finish) begin
+        live_q[r_token] <= 1'b0;
+        owed_q[r_token] <= r_token < TOKEN_W'(NUM_TAGS);
+        ret_seq_q[0][r_id] <= ret_seq_q[0][r_id] + 1'b1;
+      end
+      if (b_accept) begin
+        live_q[b_token] <= 1'b0;
+        owed_q[b_token] <= b_token < TOKEN_W'(NUM_TAGS);
+        ret_seq_q[1][b_id] <= ret_seq_q[1][b_id] + 1'b1;
+      end
+      if (r_accept) begin
+        r_beat_q[r_id] <= r_finish ? '0 : r_beat_q[r_id] + 1'b1;
+      end
+      if (ret_out_valid) begin
+        owed_q[ret_token] <= 1'b0;
+      end
+      if (append_valid) begin
+        live_q[append_token] <= 1'b1;
+        done_q[append_token] <= 1'b0;
+        m_beats_q[append_token] <= '0;
+        app_seq_q[append_write][append_id] <= app_seq_q[append_write][append_id] + 1'b1;
+      end
+      for (int i = 0; i < NUM_CPL; i++) begin
+        if (cpl_in_valid[i]) begin
+          done_q[cpl_in_token[i]] <= 1'b1;
+        end
+      end
+      if (beat_in_valid) begin
+        m_beats_q[beat_token] <= m_beats_q[beat_token] + 1'b1;
+      end
+    end
+    if (append_valid) begin
+      m_write_q[append_token] <= append_write;
+      m_id_q[append_token] <= append_id;
+      m_seq_q[append_token] <= app_seq_q[append_write][append_id];
+      m_len_q[append_token] <= append_write ? '0 :
+          (append_token < TOKEN_W'(NUM_TAGS)) ? 8'(append_len) : append_axi_len;
+    end
+    for (int i = 0; i < NUM_CPL; i++) begin
+      if (cpl_in_valid[i]) begin
+        m_code_q[cpl_in_token[i]] <= cpl_in_code[i];
+      end
+    end
+    if (beat_in_valid) begin
+      m_data_q[beat_in_tag][beat_in_index] <= beat_in_data;
+    end
+  end
+
+  // Channel idle while a response is due and ready is high
+  logic [7:0] gap_q[2];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_q[0] <= '0;
+      gap_q[1] <= '0;
+    end else begin
+      gap_q[0] <= (returnable[0] && r_ready && !r_accept && gap_q[0] != '1) ? gap_q[0] + 1'b1 : '0;
+      gap_q[1] <= (returnable[1] && b_ready && !b_accept && gap_q[1] != '1) ? gap_q[1] + 1'b1 : '0;
+    end
+  end
+
+  // Neighbour rules
+  a_append_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      append_valid |-> !live_q[append_token] && !owed_q[append_token] &&
+      (append_token < TOKEN_W'(NUM_TAGS) || (local_valid && append_token == local_token)));
+
+  a_append_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      append_valid && append_reserve |-> rsv_avail > RSV_W'(append_len));
+
+  a_completion_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) (cpl_in_valid & ~cpl_ok) == '0);
+
+  a_beat_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_in_valid |-> beat_ok);
+
+  // Per-ID order, exactly once, and the contents of every response
+  a_r_order :
+  assert property (@(posedge clk) disable iff (!rst_n) r_accept |-> r_found && done_q[r_token])
+  else $error("R on ID %0d is not the next completed read of that ID", r_id);
+
+  a_r_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_accept |-> r_user == m_code_q[r_token] &&
+      r_resp == atl_pkg::axi_resp_of(atl_pkg::err_code_e'(m_code_q[r_token])));
+
+  a_r_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      r_accept |-> r_last == (r_beat_q[r_id] == m_len_q[r_token]));
+
+  a_r_data :
+  assert property (@(posedge clk) disable iff (!rst_n) r_accept |-> r_data == r_data_expected);
+
+  a_b_order :
+  assert property (@(posedge clk) disable iff (!rst_n) b_accept |-> b_found && done_q[b_token])
+  else $error("B on ID %0d is not the next completed write of that ID", b_id);
+
+  a_b_code :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      b_accept |-> b_user == m_code_q[b_token] &&
+      b_resp == atl_pkg::axi_resp_of(atl_pkg::err_code_e'(m_code_q[b_token])));
+
+  a_ret_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) ret_out_valid |-> owed_q[ret_token]);
+
+  a_ret_due :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      owed_q[ret_token] && !ret_out_valid |=> ret_out_valid);
+
+  a_local_free :
+  assert property (@(posedge clk) disable iff (!rst_n) local_valid |-> !live_q[local_token]);
+
+  // Bounded progress
+  a_gap_r :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_q[0] <= 8'(READ_GAP));
+
+  a_gap_b :
+  assert property (@(posedge clk) disable iff (!rst_n) gap_q[1] <= 8'(WRITE_GAP));
+
   // AXI handshakes
   a_r_stable :
   assert property (@(posedge clk) disable iff (!rst_n) r_valid && !r_ready |=> r_valid && $stable(
@@ -320,6 +580,21 @@ bind atl_rob atl_rob_chk #(
     .b_user        (b_user),
     .append_valid  (alloc.append_valid),
     .append_token  (alloc.append_token),
+    .append_id     (alloc.append_id),
+    .append_write  (alloc.append_write),
+    .append_len    (alloc.append_len),
+    .append_axi_len(alloc.append_axi_len),
+    .append_reserve(alloc.append_reserve),
+    .local_valid   (alloc.local_valid),
+    .local_token   (alloc.local_token),
+    .rsv_avail     (alloc.rsv_avail),
+    .cpl_in_valid  (cpl_in_valid),
+    .cpl_in_token  (cpl_in_token),
+    .cpl_in_code   ({cpl_in_code[4], cpl_in_code[3], cpl_in_code[2], cpl_in_code[1], cpl_in_code[0]}),
+    .beat_in_valid (rdata.valid),
+    .beat_in_tag   (rdata.tag),
+    .beat_in_index (rdata.beat),
+    .beat_in_data  (rdata.data),
     .local_free    (local_free_q),
     .app_valid_q   (app_valid_q),
     .app_token_q   (app_token_q),
@@ -342,6 +617,8 @@ bind atl_rob atl_rob_chk #(
     .b_done_token  (b_done_token),
     .ret_valid     (ret_valid_q),
     .ret_tag       (ret_tag_q),
+    .ret_out_valid (ret.valid),
+    .ret_out_tag   (ret.tag),
     .rsv_q         (rsv_q),
     .rsv_take      (rsv_take),
     .beat_valid    (rdata.valid),
