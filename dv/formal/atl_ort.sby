@@ -1,6 +1,7 @@
 [tasks]
 safety
 progress
+gates
 
 [options]
 mode prove
@@ -12,6 +13,7 @@ smtbmc bitwuzla
 [script]
 safety: read_slang -D SYNTHESIS -f files.f --top atl_ort_formal
 progress: read_slang -D SYNTHESIS -D ATL_FORMAL_PROGRESS -f files.f --top atl_ort_formal
+gates: read_slang -D SYNTHESIS -D ATL_FORMAL_GATES -f files.f --top atl_ort_formal
 prep -top atl_ort_formal
 
 [files]

@@ -1,14 +1,20 @@
-# Proofs of the tag lifecycle in the outstanding-request table at 8 tags
+# Proofs of the outstanding-request table, the reorder buffer and the completer
 
-FORMAL_TASKS := safety progress
 FORMAL_DIR := $(BUILD)/formal
+FORMAL_TASKS := ort_safety ort_progress ort_gates rob_safety rob_progress rob_gates \
+  completer_drain completer_gates
 
 .PHONY: formal $(addprefix formal_,$(FORMAL_TASKS))
 formal: $(addprefix formal_,$(FORMAL_TASKS))
 
-# An undecided proof ends with a non-zero status, so it fails the target
+# Each target runs one task of dv/formal/atl_<unit>.sby. A failed, undecided or
+# timed-out proof ends with a non-zero status, so it fails the target.
+formal_unit = $(firstword $(subst _, ,$(1)))
+formal_task = $(subst $(formal_unit)_,,$(1))
+
 $(addprefix formal_,$(FORMAL_TASKS)): formal_%:
 	@mkdir -p $(FORMAL_DIR)
-	cd $(ROOT)/dv/formal && sby -f -d $(FORMAL_DIR)/ort_$* atl_ort.sby $* > $(FORMAL_DIR)/ort_$*.log 2>&1 || \
-	  { grep -E 'summary|failed assertion|ERROR' $(FORMAL_DIR)/ort_$*.log; exit 1; }
-	@grep -E 'summary: (Elapsed clock|successful)|DONE' $(FORMAL_DIR)/ort_$*.log
+	cd $(ROOT)/dv/formal && sby -f -d $(FORMAL_DIR)/$* atl_$(call formal_unit,$*).sby \
+	  $(call formal_task,$*) > $(FORMAL_DIR)/$*.log 2>&1 || \
+	  { grep -E 'summary|failed assertion|ERROR' $(FORMAL_DIR)/$*.log; exit 1; }
+	@grep -E 'summary: (Elapsed clock|successful)|DONE' $(FORMAL_DIR)/$*.log

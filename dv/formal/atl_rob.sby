@@ -1,0 +1,48 @@
+[tasks]
+safety
+progress
+gates
+
+[options]
+vcd_sim on
+safety: mode bmc
+safety: depth 11
+progress: mode bmc
+progress: depth 13
+gates: mode prove
+gates: depth 2
+
+[engines]
+safety: abc bmc3
+progress: abc bmc3
+gates: smtbmc bitwuzla
+
+[script]
+safety: read_slang -D SYNTHESIS -f rob_files.f --top atl_rob_formal
+progress: read_slang -D SYNTHESIS -D ATL_FORMAL_PROGRESS -f rob_files.f --top atl_rob_formal
+gates: read_slang -D SYNTHESIS -D ATL_FORMAL_GATES -f rob_files.f --top atl_rob_formal
+prep -top atl_rob_formal
+~gates: flatten
+~gates: memory_map -formal
+~gates: techmap
+~gates: opt -fast
+~gates: setundef -anyseq
+
+[files]
+rob_files.f
+../../rtl/pkg/atl_pkg.sv
+../../rtl/if/atl_rob_alloc_if.sv
+../../rtl/if/atl_rob_data_if.sv
+../../rtl/if/atl_cpl_if.sv
+../../rtl/if/atl_ret_if.sv
+../../rtl/if/atl_axi_if.sv
+../../rtl/if/atl_pwr_if.sv
+atl_clock_gate_ungated.sv
+../../rtl/common/atl_ram_1r1w.sv
+../../rtl/common/atl_fifo.sv
+../../rtl/common/atl_fifo_ram.sv
+../../rtl/rob/atl_rob_list.sv
+../../rtl/rob/atl_rob_rd.sv
+../../rtl/rob/atl_rob_wr.sv
+../../rtl/rob/atl_rob.sv
+atl_rob_formal.sv

@@ -1,0 +1,480 @@
+// Formal harness of the reorder buffer at 8 tags, one local token and 4 IDs
+module atl_rob_formal #(
+    parameter int unsigned NUM_TAGS = 8,
+    parameter int unsigned ID_W = 2,
+    parameter int unsigned DATA_W = 8,
+    parameter int unsigned NUM_SLOTS = 8,
+    parameter int unsigned READ_GAP = 8,
+    parameter int unsigned WRITE_GAP = 6,
+    localparam int unsigned TAG_W = $clog2(NUM_TAGS),
+    localparam int unsigned TOKEN_W = TAG_W + 1,
+    localparam int unsigned NUM_LOCAL = NUM_TAGS / 8,
+    localparam int unsigned NUM_TOKENS = NUM_TAGS + NUM_LOCAL,
+    localparam int unsigned NUM_IDS = 1 << ID_W,
+    localparam int unsigned LEN_W = atl_pkg::LEN_W,
+    localparam int unsigned NUM_CPL = 5
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    // Ingress
+    input logic                                append_valid,
+    input logic [TOKEN_W-1:0]                  append_token,
+    input logic [   ID_W-1:0]                  append_id,
+    input logic                                append_write,
+    input logic [  LEN_W-1:0]                  append_len,
+    // Response matcher
+    input logic                                beat_valid,
+    input logic [  TAG_W-1:0]                  beat_tag,
+    // Matcher, abort lanes, TX abort and ingress local completion
+    input logic [NUM_CPL-1:0]                  cpl_valid,
+    input logic [NUM_CPL-1:0][TOKEN_W-1:0]     cpl_token,
+    input logic [NUM_CPL-1:0][        3:0]     cpl_code,
+    input logic [NUM_CPL-1:0]                  cpl_prio,
+    // AXI
+    input logic                                rready,
+    input logic                                bready
+);
+
+  import atl_pkg::*;
+
+  localparam int unsigned SEQ_W = $clog2(NUM_TOKENS) + 1;
+  localparam int unsigned CPL_LOCAL = 4;
+  localparam int unsigned GAP_W = 4;
+
+  // Unit under proof
+  atl_rob_alloc_if #(
+      .NUM_TAGS(NUM_TAGS),
+      .ID_W    (ID_W)
+  ) alloc ();
+  atl_rob_data_if #(
+      .NUM_TAGS(NUM_TAGS),
+      .DATA_W  (DATA_W)
+  ) rdata ();
+  atl_cpl_if #(.NUM_TAGS(NUM_TAGS)) cpl[NUM_CPL] ();
+  atl_ret_if #(.NUM_TAGS(NUM_TAGS)) ret ();
+  atl_axi_if #(
+      .ID_W  (ID_W),
+      .DATA_W(DATA_W)
+  ) axi ();
+  atl_pwr_if pwr ();
+
+  atl_rob #(
+      .NUM_TAGS (NUM_TAGS),
+      .ID_W     (ID_W),
+      .DATA_W   (DATA_W),
+      .NUM_SLOTS(NUM_SLOTS)
+  ) u_rob (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc       (alloc.rob),
+      .rdata       (rdata.rob),
+      .cpl_match   (cpl[0].rob),
+      .cpl_lane0   (cpl[1].rob),
+      .cpl_lane1   (cpl[2].rob),
+      .cpl_tx_abort(cpl[3].rob),
+      .cpl_local   (cpl[4].rob),
+      .ret         (ret.rob),
+      .axi         (axi.slave_rsp),
+      .pwr         (pwr.rob)
+  );
+
+  // Per-token shadow
+  //
+  // live: appended and its last R beat or its B not yet accepted
+  // owed: link token whose AXI return is done and whose return-done is not yet seen
+  // completed: one completion seen since the append
+  logic [NUM_TOKENS-1:0]            live_q;
+  logic [NUM_TOKENS-1:0]            owed_q;
+  logic [NUM_TOKENS-1:0]            completed_q;
+  logic [NUM_TOKENS-1:0]            write_q;
+  logic [NUM_TOKENS-1:0][ID_W-1:0]  id_q;
+  logic [NUM_TOKENS-1:0][SEQ_W-1:0] seq_q;
+  logic [NUM_TOKENS-1:0][LEN_W-1:0] len_q;
+  logic [NUM_TOKENS-1:0][3:0]       code_q;
+  logic [NUM_TOKENS-1:0][LEN_W:0]   beats_q;
+
+  // Per-ID sequence numbers of appends and returns, read list first
+  logic [1:0][NUM_IDS-1:0][SEQ_W-1:0] app_seq_q;
+  logic [1:0][NUM_IDS-1:0][SEQ_W-1:0] ret_seq_q;
+  logic [NUM_IDS-1:0][LEN_W-1:0]      r_beat_q;
+
+  // Inputs
+  logic link_append;
+  logic write;
+
+  assign write = append_write;
+  assign link_append = append_token < TOKEN_W'(NUM_TAGS);
+
+  assign alloc.append_valid = append_valid;
+  assign alloc.append_token = append_token;
+  assign alloc.append_id = append_id;
+  assign alloc.append_write = write;
+  assign alloc.append_len = append_len;
+  assign alloc.append_axi_len = 8'(append_len);
+  assign alloc.append_reserve = link_append && !write;
+
+  // Beats of a read come in order, and each carries its tag and beat number as data
+  logic [LEN_W-1:0] beat_index;
+
+  assign beat_index = LEN_W'(beats_q[beat_tag]);
+  assign rdata.valid = beat_valid;
+  assign rdata.tag = beat_tag;
+  assign rdata.beat = beat_index;
+  assign rdata.data = DATA_W'({beat_tag, beat_index});
+
+  for (genvar i = 0; i < NUM_CPL; i++) begin : g_cpl
+    assign cpl[i].valid = cpl_valid[i];
+    assign cpl[i].token = cpl_token[i];
+    assign cpl[i].code = err_code_e'(cpl_code[i]);
+    assign cpl[i].priority_return = cpl_prio[i];
+  end
+
+  assign axi.rready = rready;
+  assign axi.bready = bready;
+
+  // Reset in the first cycle
+  logic started_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started_q <= 1'b1;
+  end
+
+  // Events
+  logic                  r_accept;
+  logic                  b_accept;
+  logic                  r_finish;
+  logic [NUM_TOKENS-1:0] append_hit;
+  logic [NUM_TOKENS-1:0] cpl_hit;
+  logic [NUM_TOKENS-1:0] beat_hit;
+  logic [NUM_TOKENS-1:0] finish_hit;
+  logic [NUM_TOKENS-1:0] ret_hit;
+  logic [NUM_TOKENS-1:0] head;
+
+  assign r_accept = axi.rvalid && rready;
+  assign b_accept = axi.bvalid && bready;
+
+  // The token that AXI should see next on each ID, found from the shadow alone
+  logic [TOKEN_W-1:0] r_token;
+  logic               r_found;
+  logic [TOKEN_W-1:0] b_token;
+  logic               b_found;
+
+  always_comb begin
+    r_token = '0;
+    r_found = 1'b0;
+    b_token = '0;
+    b_found = 1'b0;
+    for (int t = 0; t < NUM_TOKENS; t++) begin
+      head[t] = live_q[t] && seq_q[t] == ret_seq_q[write_q[t]][id_q[t]];
+      if (head[t] && !write_q[t] && id_q[t] == axi.rid) begin
+        r_token = TOKEN_W'(t);
+        r_found = 1'b1;
+      end
+      if (head[t] && write_q[t] && id_q[t] == axi.bid) begin
+        b_token = TOKEN_W'(t);
+        b_found = 1'b1;
+      end
+    end
+  end
+
+  assign r_finish = r_accept && r_beat_q[axi.rid] == len_q[r_token];
+
+  always_comb begin
+    append_hit = '0;
+    cpl_hit = '0;
+    beat_hit = '0;
+    finish_hit = '0;
+    ret_hit = '0;
+    append_hit[append_token] = append_valid;
+    for (int i = 0; i < NUM_CPL; i++) begin
+      cpl_hit[cpl_token[i]] |= cpl_valid[i];
+    end
+    beat_hit[beat_tag] = beat_valid;
+    finish_hit[r_token] = r_finish;
+    finish_hit[b_token] |= b_accept;
+    ret_hit[ret.tag] = ret.valid;
+  end
+
+  // Shadow update
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      live_q      <= '0;
+      owed_q      <= '0;
+      completed_q <= '0;
+      app_seq_q   <= '0;
+      ret_seq_q   <= '0;
+      r_beat_q    <= '0;
+      beats_q     <= '0;
+    end else begin
+      live_q <= (live_q & ~finish_hit) | append_hit;
+      owed_q <= (owed_q & ~ret_hit) | (finish_hit & ~(NUM_TOKENS'('1) << NUM_TAGS));
+      completed_q <= (completed_q & ~append_hit) | cpl_hit;
+      for (int t = 0; t < NUM_TOKENS; t++) begin
+        if (append_hit[t]) begin
+          beats_q[t] <= '0;
+        end else if (beat_hit[t]) begin
+          beats_q[t] <= beats_q[t] + 1'b1;
+        end
+      end
+      if (append_valid) begin
+        app_seq_q[write][append_id] <= app_seq_q[write][append_id] + 1'b1;
+      end
+      if (r_accept) begin
+        r_beat_q[axi.rid] <= r_finish ? '0 : r_beat_q[axi.rid] + 1'b1;
+      end
+      if (r_finish) begin
+        ret_seq_q[0][axi.rid] <= ret_seq_q[0][axi.rid] + 1'b1;
+      end
+      if (b_accept) begin
+        ret_seq_q[1][axi.bid] <= ret_seq_q[1][axi.bid] + 1'b1;
+      end
+    end
+    if (append_valid) begin
+      write_q[append_token] <= write;
+      id_q[append_token] <= append_id;
+      seq_q[append_token] <= app_seq_q[write][append_id];
+      len_q[append_token] <= write ? '0 : append_len;
+    end
+    for (int i = 0; i < NUM_CPL; i++) begin
+      if (cpl_valid[i]) begin
+        code_q[cpl_token[i]] <= cpl_code[i];
+      end
+    end
+  end
+
+  // Completion rules
+  //
+  // A completion names a live token that has none yet. Only the local source may
+  // complete a token in the cycle of its append, as ingress does for local errors.
+  // A link read completes without error only after all of its beats, and with an
+  // error only when none arrived.
+  logic [NUM_CPL-1:0] cpl_ok;
+
+  always_comb begin
+    for (int i = 0; i < NUM_CPL; i++) begin
+      logic [TOKEN_W-1:0] token;
+      logic [LEN_W:0] beats;
+      token = cpl_token[i];
+      beats = beats_q[token] + (LEN_W + 1)'(beat_hit[token]);
+      cpl_ok[i] = ((live_q[token] && !append_hit[token]) ||
+                   (i == CPL_LOCAL && append_hit[token] && token >= TOKEN_W'(NUM_TAGS))) &&
+                  (!completed_q[token] || append_hit[token]);
+      for (int j = 0; j < i; j++) begin
+        if (cpl_valid[j] && cpl_token[j] == token) begin
+          cpl_ok[i] = 1'b0;
+        end
+      end
+      if (token < TOKEN_W'(NUM_TAGS) && !write_q[token] && !append_hit[token]) begin
+        if (cpl_code[i] == 4'(ERR_NONE)) begin
+          cpl_ok[i] &= beats == (LEN_W + 1)'(len_q[token]) + 1'b1;
+        end else begin
+          cpl_ok[i] &= beats == '0;
+        end
+      end
+    end
+  end
+
+  // Interface rules of the neighbours
+  //
+  // Ingress appends a tag only after the table has seen its return-done, and a local
+  // token only from the buffer's free local token. A link read has reserved its beats.
+  // The matcher sends the beats of a live link read that has not completed.
+  always_comb begin
+    if (!started_q) begin
+      assume (!rst_n);
+    end
+    if (append_valid) begin
+      if (link_append) begin
+        assume (!live_q[append_token] && !owed_q[append_token]);
+        assume (write || alloc.rsv_avail > (TAG_W + 1)'(append_len));
+      end else begin
+        assume (alloc.local_valid && append_token == alloc.local_token);
+      end
+    end
+    for (int i = 0; i < NUM_CPL; i++) begin
+      assume (!cpl_valid[i] || (cpl_token[i] < TOKEN_W'(NUM_TOKENS) && cpl_ok[i]));
+      assume (cpl_code[i] <= 4'(ERR_REMOTE_TIMEOUT));
+    end
+    if (beat_valid) begin
+      assume (live_q[beat_tag] && !write_q[beat_tag] && !completed_q[beat_tag] &&
+              !append_hit[beat_tag] && beats_q[beat_tag] <= (LEN_W + 1)'(len_q[beat_tag]));
+    end
+`ifdef ATL_FORMAL_PROGRESS
+    assume (rready && bready);
+`endif
+  end
+
+  // AXI handshake
+  logic                         r_stall_q;
+  logic                         b_stall_q;
+  logic [ID_W+DATA_W+2+ERR_W:0] r_payload_q;
+  logic [    ID_W+2+ERR_W-1:0] b_payload_q;
+
+  always_ff @(posedge clk) begin
+    r_stall_q <= rst_n && axi.rvalid && !rready;
+    b_stall_q <= rst_n && axi.bvalid && !bready;
+    r_payload_q <= {axi.rid, axi.rdata, axi.rresp, axi.ruser, axi.rlast};
+    b_payload_q <= {axi.bid, axi.bresp, axi.buser};
+  end
+
+  // Expected R beat
+  logic              r_has_data;
+  logic [DATA_W-1:0] r_data_expected;
+
+  assign r_has_data = r_token < TOKEN_W'(NUM_TAGS) && code_q[r_token] == 4'(ERR_NONE);
+  assign r_data_expected = r_has_data ? DATA_W'({r_token[TAG_W-1:0], r_beat_q[axi.rid]}) : '0;
+
+  // Progress counters
+  logic [1:0]                       returnable;
+  logic [1:0][GAP_W-1:0]            gap_q;
+  logic [NUM_TOKENS-1:0][1:0]       owed_age_q;
+  logic                             owed_over;
+
+  always_comb begin
+    returnable = '0;
+    for (int t = 0; t < NUM_TOKENS; t++) begin
+      if (head[t] && completed_q[t]) begin
+        returnable[write_q[t]] = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    owed_over = 1'b0;
+    for (int t = 0; t < NUM_TOKENS; t++) begin
+      owed_over |= owed_age_q[t] > 2'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gap_q <= '0;
+      owed_age_q <= '0;
+    end else begin
+      gap_q[0] <= (returnable[0] && !r_accept && gap_q[0] != '1) ? gap_q[0] + 1'b1 : '0;
+      gap_q[1] <= (returnable[1] && !b_accept && gap_q[1] != '1) ? gap_q[1] + 1'b1 : '0;
+      for (int t = 0; t < NUM_TOKENS; t++) begin
+        if (!owed_q[t] || ret_hit[t]) begin
+          owed_age_q[t] <= '0;
+        end else if (owed_age_q[t] != 2'd3) begin
+          owed_age_q[t] <= owed_age_q[t] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Properties
+`ifndef ATL_FORMAL_GATES
+  always @(posedge clk) begin
+    if (rst_n && started_q) begin
+`ifdef ATL_FORMAL_PROGRESS
+      // Bounded progress with R and B ready held high
+      a_gap_r : assert (gap_q[0] <= GAP_W'(READ_GAP));
+      a_gap_b : assert (gap_q[1] <= GAP_W'(WRITE_GAP));
+      a_ret_due : assert (!owed_over);
+`else
+      // Per-ID order, exactly once, and the contents of each response
+      if (r_accept) begin
+        a_r_order : assert (r_found && completed_q[r_token]);
+        a_r_code : assert (axi.ruser == code_q[r_token] &&
+                           axi.rresp == axi_resp_of(err_code_e'(code_q[r_token])));
+        a_r_last : assert (axi.rlast == (r_beat_q[axi.rid] == len_q[r_token]));
+        a_r_data : assert (axi.rdata == r_data_expected);
+      end
+      if (b_accept) begin
+        a_b_order : assert (b_found && completed_q[b_token]);
+        a_b_code : assert (axi.buser == code_q[b_token] &&
+                           axi.bresp == axi_resp_of(err_code_e'(code_q[b_token])));
+      end
+      a_r_stable : assert (!r_stall_q || (axi.rvalid && r_payload_q ==
+                           {axi.rid, axi.rdata, axi.rresp, axi.ruser, axi.rlast}));
+      a_b_stable : assert (!b_stall_q || (axi.bvalid && b_payload_q ==
+                           {axi.bid, axi.bresp, axi.buser}));
+
+      // Return-done to the table once per returned link token
+      a_ret_owed : assert (!ret.valid || owed_q[ret.tag]);
+      a_local_free : assert (!alloc.local_valid || !live_q[alloc.local_token]);
+      a_rsv : assert (u_rob.rsv_q <= (TAG_W + 1)'(NUM_SLOTS));
+`endif
+    end
+  end
+`endif
+
+`ifdef ATL_FORMAL_GATES
+  // Clock gate enables
+  //
+  // The gates pass the clock, so a register behind a gate that is written while its
+  // enable is low would go unseen. Each gated group must therefore hold its value in
+  // every cycle after one with the enable low.
+  localparam int unsigned NUM_GATES = 11;
+  localparam int unsigned GATE_BITS = 128;
+
+  logic [NUM_GATES-1:0]                gate_en;
+  logic [NUM_GATES-1:0][GATE_BITS-1:0] gate_state;
+  logic [NUM_GATES-1:0]                gate_en_q;
+  logic [NUM_GATES-1:0][GATE_BITS-1:0] gate_state_q;
+  logic                                gate_started_q = 1'b0;
+
+  always_comb begin
+    gate_state = '0;
+    gate_en[0] = u_rob.g_token_bank[0].u_app_cg.en;
+    gate_en[1] = u_rob.g_token_bank[0].u_cpl_cg.en;
+    gate_en[2] = u_rob.g_token_bank[0].u_state_cg.en;
+    gate_en[3] = u_rob.u_local_len_cg.en;
+    gate_en[4] = u_rob.u_rd.u_out.g_gated.u_mem_cg.en;
+    for (int t = 0; t < NUM_TOKENS; t++) begin
+      gate_state[0][t*(ID_W+2+LEN_W)+:ID_W+2+LEN_W] = {
+        u_rob.g_token_bank[0].id_bank[t],
+        u_rob.g_token_bank[0].write_bank[t],
+        u_rob.g_token_bank[0].reserve_bank[t],
+        u_rob.g_token_bank[0].len_bank[t]
+      };
+      gate_state[1][t*5+:5] = {u_rob.g_token_bank[0].code_bank[t], u_rob.g_token_bank[0].prio_bank[t]};
+      gate_state[2][t*2+:2] = {u_rob.g_token_bank[0].done_bank[t], u_rob.g_token_bank[0].at_head_bank[t]};
+    end
+    for (int l = 0; l < NUM_LOCAL; l++) begin
+      gate_state[3][l*8+:8] = u_rob.local_len_q[l];
+    end
+    for (int e = 0; e < 4; e++) begin
+      gate_state[4][e*32+:32] = 32'(u_rob.u_rd.u_out.mem[e]);
+    end
+    gate_en[5] = u_rob.g_list[0].u_list.u_live_cg.en;
+    gate_en[6] = u_rob.g_list[1].u_list.u_live_cg.en;
+    gate_en[7] = u_rob.g_list[0].u_list.u_ready_cg.en;
+    gate_en[8] = u_rob.g_list[1].u_list.u_ready_cg.en;
+    gate_en[9] = u_rob.g_list[0].u_list.g_bank[0].u_cg.en;
+    gate_en[10] = u_rob.g_list[1].u_list.g_bank[0].u_cg.en;
+    gate_state[5] = GATE_BITS'(u_rob.g_list[0].u_list.live_q);
+    gate_state[6] = GATE_BITS'(u_rob.g_list[1].u_list.live_q);
+    gate_state[7] = GATE_BITS'({u_rob.g_list[0].u_list.ready_q, u_rob.g_list[0].u_list.ready_any_q,
+                                u_rob.g_list[0].u_list.prio_any_q});
+    gate_state[8] = GATE_BITS'({u_rob.g_list[1].u_list.ready_q, u_rob.g_list[1].u_list.ready_any_q,
+                                u_rob.g_list[1].u_list.prio_any_q});
+    for (int i = 0; i < NUM_IDS; i++) begin
+      gate_state[9][i*14+:14] = 14'({u_rob.g_list[0].u_list.g_bank[0].head_bank[i],
+                                     u_rob.g_list[0].u_list.g_bank[0].tail_bank[i],
+                                     u_rob.g_list[0].u_list.g_bank[0].cnt_bank[i],
+                                     u_rob.g_list[0].u_list.g_bank[0].nz_bank[i]});
+      gate_state[10][i*14+:14] = 14'({u_rob.g_list[1].u_list.g_bank[0].head_bank[i],
+                                      u_rob.g_list[1].u_list.g_bank[0].tail_bank[i],
+                                      u_rob.g_list[1].u_list.g_bank[0].cnt_bank[i],
+                                      u_rob.g_list[1].u_list.g_bank[0].nz_bank[i]});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gate_started_q <= started_q;
+    gate_en_q <= gate_en;
+    gate_state_q <= gate_state;
+  end
+
+  for (genvar g = 0; g < NUM_GATES; g++) begin : g_gate
+    always @(posedge clk) begin
+      if (gate_started_q) begin
+        a_hold : assert (gate_en_q[g] || gate_state[g] == gate_state_q[g]);
+      end
+    end
+  end
+`endif
+
+endmodule

@@ -1,0 +1,16 @@
+atl_pkg.sv
+atl_rob_alloc_if.sv
+atl_rob_data_if.sv
+atl_cpl_if.sv
+atl_ret_if.sv
+atl_axi_if.sv
+atl_pwr_if.sv
+atl_clock_gate_ungated.sv
+atl_ram_1r1w.sv
+atl_fifo.sv
+atl_fifo_ram.sv
+atl_rob_list.sv
+atl_rob_rd.sv
+atl_rob_wr.sv
+atl_rob.sv
+atl_rob_formal.sv
