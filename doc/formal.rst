@@ -1,5 +1,8 @@
-Formal verification of the tag lifecycle
-========================================
+Formal verification
+===================
+
+Outstanding-request table
+-------------------------
 
 We prove the tag lifecycle of the outstanding-request table (``atl_ort``) at 8 tags with SymbiYosys. The harness ``dv/formal/atl_ort_formal.sv`` builds the table with ``NUM_TAGS = 8`` and ``NUM_DEST = 4``, together with its free list, state banks, context RAM and log capture, and leaves every input free except for the rules that the neighbouring units keep. Responses from the matcher can carry any tag, generation, session and match flags, so stale, duplicate and malformed responses are all part of the proof. The abort lanes can name any tag with any kind, and software can change the session at any time. Reset can be asserted in any cycle.
 
@@ -33,7 +36,7 @@ The harness keeps a small shadow of each tag, written only from events seen at t
 It also records the generation handed out at each allocation. A tag is in use while it is on the link or returning.
 
 Properties
-----------
+~~~~~~~~~~
 
 Every property is an immediate assertion in the harness, checked in each cycle out of reset. The same properties are written as concurrent SVA in ``rtl/checkers/atl_ort_formal_chk.sv``, which is bound to ``atl_ort`` so that they run in every simulation that includes the checker file list. In simulation the rules of the neighbouring units (listed under assumptions) are asserted as well, so a neighbour that breaks one is caught there.
 
@@ -70,7 +73,7 @@ Every property is an immediate assertion in the harness, checked in each cycle o
 The harness also asserts a set of invariants (named ``l_*``) that tie the table's state to the shadow: link state, generation and return-busy bit per tag, the quarantine count, and the contents of the free-list FIFO including the RAM words between its pointers, the read in flight and the output stage. These are what make the proof inductive. The simulation checker repeats the first three of them.
 
 Assumptions
------------
+~~~~~~~~~~~
 
 .. list-table::
    :header-rows: 1
@@ -93,25 +96,19 @@ Assumptions
      - Every register behind a gate in the table has its own enable, so the gate changes power only. The solver needs one global clock, and the latch model under ``multiclock on`` did not finish in 15 minutes.
 
 Results
--------
+~~~~~~~
 
-Both tasks are unbounded proofs by k-induction (``smtbmc`` with Bitwuzla, induction length 2). The times below are wall-clock times on 2 cores.
+Both tasks are unbounded proofs by k-induction (``smtbmc`` with Bitwuzla, induction length 2). Their times are in the results table at the end of this page.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
      - Properties
-     - Result
-     - Time
-   * - ``safety``
+   * - ``ort_safety``
      - all but ``a_bounded``
-     - proved
-     - 2.5 min
-   * - ``progress``
+   * - ``ort_progress``
      - all, with the timer assumption
-     - proved
-     - 2 min
 
 We tried ``abc pdr`` first. It left most properties undecided after several minutes, because it has to find the free-list invariants by itself.
 
@@ -178,11 +175,225 @@ Each property can fail. We applied one-line faults to a copy of the RTL and ran 
      - 3, 9
 
 What is not proved
+~~~~~~~~~~~~~~~~~~
+
+The proofs cover the table alone. The reorder buffer, the matcher, the timer and the ingress are replaced by the rules above, so the harness does not show that those units keep them. Their own checkers and tests cover that. The proofs are at 8 tags only, and the generation is 4 bits as in the full design. The ``a_bounded`` limit is a property of the table under the timer assumption, and says nothing about the real timeout (T to 1.25T), which the top-level tests measure. The context RAM contents, the error codes, strikes and log records are not checked here. The clock gates are replaced as described, and their enables are proved separately (see clock gate enables below).
+
+
+Reorder buffer
+--------------
+
+The harness ``dv/formal/atl_rob_formal.sv`` builds ``atl_rob`` with 8 tags, one local token (token 8), 4 AXI IDs, 8 read-beat slots and 8-bit data. Appends, completions from all five sources, read beats, priority flags and R and B ready are left free within the rules below. Reset can be asserted in any cycle.
+
+We do not copy the lists. The model gives every append the next sequence number of its ID and channel and counts the responses that AXI has finished on each ID and channel. The token that AXI must return next on an ID is then the live token of that ID whose number equals the count. The model also keeps, per token, whether it has completed, its error code, its length and the read beats that arrived. Every beat of a read carries its tag and beat number as data, so the data on R shows which token it came from.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``a_r_order``, ``a_b_order``
+     - Every R beat and every B belongs to the oldest token of its ID and channel that has not been returned, and that token has completed. Since a token leaves the model when its last beat or its B is taken, this also gives exactly-once return.
+   * - ``a_r_code``, ``a_b_code``
+     - RUSER and BUSER carry the token's error code and RRESP and BRESP its AXI response.
+   * - ``a_r_last``, ``a_r_data``
+     - A read returns its length in beats with RLAST on the last, and each beat carries the data of that token and beat, or zero for a read that completed with an error.
+   * - ``a_r_stable``, ``a_b_stable``
+     - A response waiting for ready holds its valid and payload.
+   * - ``a_ret_owed``
+     - Return-done to the table names a link token whose response AXI has taken, once.
+   * - ``a_local_free``, ``a_rsv``
+     - The free local token is never one that is still in use, and the read-beat reservation never exceeds the slots.
+   * - ``a_gap_r``, ``a_gap_b``
+     - With R and B ready held high, R never goes more than 8 cycles in a row (B 6 cycles) without a transfer while the oldest token of some ID on that channel has completed (progress task only). In the checker the count stops while ready is low.
+   * - ``a_ret_due``
+     - Return-done follows the AXI return in the next cycle or the one after (progress task only).
+
+Aborted tokens are returned ahead of others through the priority ready queue. The priority flag is free on every completion, so ``a_r_order`` and ``a_b_order`` also cover the priority return.
+
+The neighbour rules are assumptions here and assertions in the checker (``a_append_free``, ``a_append_reserve``, ``a_completion_rule``, ``a_beat_rule``). The checker accepts read beats in any order, and the harness sends them in order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Assumption
+     - Reason
+   * - A tag is appended again only after the table has seen its return-done, and a local token only when it is the free local token
+     - The table frees a tag after return-done, and ingress takes the local token that the buffer offers.
+   * - A link read reserves its beats, and the reservation is checked against ``rsv_avail``
+     - This is the ingress rule.
+   * - A completion names a live token that has none yet, at most one source per token. Only the local source completes a token in the cycle of its append, and only a local token.
+     - Ingress completes local errors at append. Link completions follow the request on the link.
+   * - A link read completes without error only after all of its beats, and with an error only before any beat. Beats come in order.
+     - The matcher writes the beats of a claimed response before its completion, and an abort has no data.
+   * - Error codes are those of the specification, and AXI lengths are at most 4 beats
+     - A local read of an unsupported burst returns up to 256 beats, which the proof depth cannot reach.
+
+Completer
+---------
+
+The harness ``dv/formal/atl_completer_formal.sv`` builds ``atl_completer`` with 4 slots, 2 data chunks, 2 drain trackers, 1-bit AXI IDs and 8-bit data. Requests come from two sources (the AXI ID is the source's low bit) with 4 tags each, and can be reads, writes of up to 4 beats or drain markers, with a read or a marker between the beats of a write. The link's ready, the low-power block and every ready of local memory are free. Local memory answers each ID in order per channel, a read with its length in beats and a write after its last W beat, and it holds a response until it is taken. A source reuses a tag only after its response has been sent, and a marker number only after its answer.
+
+The local timer is replaced by ``dv/formal/atl_completer_timer_free.sv``, which lets any waiting slot time out in any cycle. The real timer fires a slot only 33 epochs after its request, which is far past the depth we can reach, and every slot it fires can also be fired by the replacement, so timeouts, late responses and their drops are all part of the proof.
+
+The model keeps, per source and tag, whether a response is owed, and per slot the request it was given, whether its response was picked for transmit and whether local memory has answered it. Slots are needed because a source can reuse a tag after its timeout response while local memory still owes the old request. A marker records the requests of its source that were owed when it arrived. Slots are not seen at the ports, so the slot properties take the allocation and the transmit pick from inside the completer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``a_rsp_owed``
+     - A response goes to a request that is owed one, with the right type.
+   * - ``a_answer_after``
+     - A drain answer goes to an open marker of its source, and every request of that source that was owed when the marker arrived has had its response sent.
+   * - ``a_rsp_answered``
+     - A response other than a timeout is picked only after local memory has answered.
+   * - ``a_slot_alloc``, ``a_slot_sent``
+     - A slot is allocated only when its last request is finished, and its response is picked once.
+   * - ``a_slot_open``, ``a_slot_free``
+     - A slot stays busy until its response is picked and local memory has answered, and is freed only then. Since busy rises only at allocation, every slot is freed at most once per allocation.
+
+Clock gate enables
 ------------------
 
-The proofs cover the table alone. The reorder buffer, the matcher, the timer and the ingress are replaced by the rules above, so the harness does not show that those units keep them. Their own checkers and tests cover that. The proofs are at 8 tags only, and the generation is 4 bits as in the full design. The ``a_bounded`` limit is a property of the table under the timer assumption, and says nothing about the real timeout (T to 1.25T), which the top-level tests measure. The context RAM contents, the error codes, strikes and log records are not checked here. The clock gates are replaced as described, so a fault in a gate enable would not be found.
+The proofs replace ``atl_clock_gate`` with a wire, so a register behind a gate that is written while the enable is low would look correct. The ``gates`` tasks check the enables on their own. Each one records every gated group of registers and its enable, and asserts that a group whose enable was low in one cycle holds its value in the next. Reset cycles are included, so an enable that leaves out reset fails too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Gated groups checked
+   * - ``ort_gates``
+     - Link state, generation and return-busy bank of ``atl_ort_state``
+   * - ``rob_gates``
+     - Append attributes, completion codes, done and head flags, local lengths, the R output queue, and per channel the live flags, ready set and head, tail and priority-count bank
+   * - ``completer_gates``
+     - Slot flags, slot sources, slot links, the ID lists of both channels and every drain tracker
+
+At these sizes every gated unit has one bank, so an enable that decodes the wrong bank number is not found. The completer timer is replaced in the completer proof, so its issue-epoch gates are not checked.
+
+Results
+-------
+
+``make formal`` runs the eight tasks as separate make targets, so ``make -j2 formal`` runs two at a time. A bounded proof (``abc bmc3``) checks every property in every cycle from reset up to its depth and says nothing past it. The times are wall-clock times of one ``make -j2 formal`` run on the shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+     - Time
+   * - ``ort_safety``
+     - ``smtbmc`` Bitwuzla, k-induction
+     - induction length 2
+     - proved
+     - 56 s
+   * - ``ort_progress``
+     - ``smtbmc`` Bitwuzla, k-induction
+     - induction length 2
+     - proved
+     - 53 s
+   * - ``ort_gates``
+     - ``smtbmc`` Bitwuzla, k-induction
+     - induction length 2
+     - proved
+     - 3 s
+   * - ``rob_safety``
+     - ``abc bmc3``
+     - 11 cycles
+     - no failure up to depth
+     - 55 s
+   * - ``rob_progress``
+     - ``abc bmc3``
+     - 13 cycles
+     - no failure up to depth
+     - 59 s
+   * - ``rob_gates``
+     - ``smtbmc`` Bitwuzla, k-induction
+     - induction length 2
+     - proved
+     - 16 s
+   * - ``completer_drain``
+     - ``abc bmc3``
+     - 10 cycles
+     - no failure up to depth
+     - 79 s
+   * - ``completer_gates``
+     - ``smtbmc`` Bitwuzla, k-induction
+     - induction length 2
+     - proved
+     - 5 s
+
+The whole ``make -j2 formal`` took 200 s. The bounded depths are what fits that budget. With ``smtbmc`` and Bitwuzla the eleventh cycle of ``rob_safety`` alone took more than 2 minutes, and ``abc pdr``, on writes only with two IDs and three completion sources, had not finished after 4 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. Out-of-range array reads become free values that way, which can only add behaviours.
+
+Each new property can fail. We applied one-line faults to a copy of the RTL and ran the task on it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Task
+     - Result
+   * - Drain tracker starts with an empty wait set
+     - ``completer_drain``
+     - ``a_answer_after`` failed at step 6
+   * - Reset left out of the table's bank enable
+     - ``ort_gates``
+     - ``a_gate_hold`` failed (induction step)
+   * - The walk takes its candidate without checking done
+     - ``rob_safety``
+     - ``a_b_code`` failed at step 10
+   * - A completion sets its ID ready without being at the head
+     - ``rob_safety``
+     - not found at depth 11
+
+The last fault pushes the head of an ID before it is done, and the walk then waits on it for good, which shows only after a second token has been appended and completed behind that head and a token of another ID waits too. That takes more than 11 cycles from reset, and more than the 13 of ``rob_progress``. Each step past 11 multiplies the run time by about ten (step 11 alone took 5 minutes), so the ``rob_safety`` depth reaches the first responses on each channel and not a second walk on one ID. Order across several tokens of an ID is checked by the same properties in the checker, in every simulation. The proofs found no fault in the RTL.
+
+Limits
+------
+
+The reorder-buffer and completer tasks are bounded, so they show nothing about traces longer than their depth (11, 13 and 10 cycles from reset). At those depths the reorder buffer returns its first responses on each channel, and a drain answer can already meet an owed request of its source (the fault above failed at step 6). A second walk along one ID is not reached, and neither is a per-token bound on the wait for a response, so starvation of one ID by others is not covered. That every slot is eventually freed is not proved either, only that it is freed at most once and never early. The data and attributes of the completer's responses are not checked beyond their type, tag and source. The proofs run at the sizes given above, where each gated group is a single bank.
+
+Simulation
+----------
+
+Every property above is also written as concurrent SVA in the unit's bound checker (``rtl/checkers/atl_rob_chk.sv``, ``rtl/checkers/atl_completer_chk.sv``) under the same name, with a model of the same kind at full size, and the reorder buffer's neighbour rules are asserted there. The completer checker finds the requests that a marker waits for by arrival order rather than by a snapshot, and the ``a_slot_*`` properties use the completer's own allocation and transmit pick as their events. The checkers are bound in the unit testbenches and in both top-level builds.
+
+The table below lists the runs of the targets that bind these checkers, with ``JOBS=2``. No assertion fired in any of them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Simulator
+     - Tests passed
+   * - ``make test_unit_rob``
+     - project simulator (``tools/``)
+     - 20 of 20
+   * - ``make test_unit_rob SIM=verilator``
+     - Verilator
+     - 20 of 20
+   * - ``make test_unit_completer``
+     - project simulator
+     - 9 of 9
+   * - ``make test_unit_completer SIM=verilator``
+     - Verilator
+     - 9 of 9
+   * - ``make test_bridge``
+     - project simulator
+     - 7 of 7
+   * - ``make test_bridge SIM=verilator``
+     - Verilator
+     - 7 of 7
+
+The requester build binds the reorder-buffer checker as well, and its top-level targets were not run with the new properties.
+
+The first bound we set for ``a_gap_r`` was 6 cycles, the same as for B, and it fired in the unit tests on the first read of every test. A read needs two more cycles through the beat stages and the output queue, so the bound is 8 for R. With the walk fault above applied to a copy, the unit tests failed 13 of 20, with the checker firing in every failed test.
 
 Running
 -------
 
-``make formal`` runs both tasks and fails if either is not proved. Logs and traces are placed in ``build/formal``.
+``make formal`` runs every task and fails if any is not proved, including an undecided or timed-out one. ``make formal_<task>`` runs one. Logs and traces are placed in ``build/formal``.
