@@ -1,9 +1,11 @@
-// Formal harness of the reorder buffer at 8 tags, one local token and 4 IDs
+// Formal harness of the reorder buffer with 4 link tags, one local token and 2 IDs
 module atl_rob_formal #(
     parameter int unsigned NUM_TAGS = 8,
+    parameter int unsigned LINK_TAGS = 4,
     parameter int unsigned ID_W = 2,
-    parameter int unsigned DATA_W = 8,
-    parameter int unsigned NUM_SLOTS = 8,
+    parameter logic [(1 << ID_W)-1:0] USED_IDS = 4'b0110,
+    parameter int unsigned DATA_W = $clog2(NUM_TAGS) + atl_pkg::LEN_W,
+    parameter int unsigned NUM_SLOTS = 4,
     parameter int unsigned READ_GAP = 8,
     parameter int unsigned WRITE_GAP = 6,
     localparam int unsigned TAG_W = $clog2(NUM_TAGS),
@@ -279,12 +281,17 @@ module atl_rob_formal #(
   // Ingress appends a tag only after the table has seen its return-done, and a local
   // token only from the buffer's free local token. A link read has reserved its beats.
   // The matcher sends the beats of a live link read that has not completed.
+  //
+  // Appends use IDs 1 and 2, one in each arbiter group, so both levels of the
+  // round-robin pick are reached with two IDs.
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
     end
     if (append_valid) begin
+      assume (USED_IDS[append_id]);
       if (link_append) begin
+        assume (append_token < TOKEN_W'(LINK_TAGS));
         assume (!live_q[append_token] && !owed_q[append_token]);
         assume (write || alloc.rsv_avail > (TAG_W + 1)'(append_len));
       end else begin
@@ -363,10 +370,37 @@ module atl_rob_formal #(
     end
   end
 
+  // Shadow heads that have completed, per channel and ID
+  logic [1:0][NUM_IDS-1:0] head_completed;
+
+  always_comb begin
+    head_completed = '0;
+    for (int t = 0; t < NUM_TOKENS; t++) begin
+      if (head[t] && completed_q[t]) begin
+        head_completed[write_q[t]][id_q[t]] = 1'b1;
+      end
+    end
+  end
+
+  // Walk candidates loaded from the ready queue or the park register
+  logic [1:0] sure_not_done;
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_sure
+    assign sure_not_done[ch] = u_rob.cand_valid[ch] && u_rob.g_list[ch].u_list.cand_sure &&
+                               !u_rob.cand_done[ch];
+  end
+
   // Properties
 `ifndef ATL_FORMAL_GATES
   always @(posedge clk) begin
     if (rst_n && started_q) begin
+`ifndef ATL_FORMAL_PROGRESS
+      // Ready set and committed walk candidates against the shadow
+      a_ready_head_done : assert ((u_rob.g_list[0].u_list.ready_q & ~head_completed[0]) == '0 &&
+                                  (u_rob.g_list[1].u_list.ready_q & ~head_completed[1]) == '0);
+      a_sure_done : assert (sure_not_done == '0);
+`endif
+
 `ifdef ATL_FORMAL_PROGRESS
       // Bounded progress with R and B ready held high
       a_gap_r : assert (gap_q[0] <= GAP_W'(READ_GAP));

@@ -270,6 +270,7 @@ module atl_rob_chk #(
   logic [TOKEN_W-1:0]    b_token;
   logic                  b_found;
   logic [1:0]            returnable;
+  logic [1:0][NUM_IDS-1:0] head_done;
   logic [NUM_CPL-1:0]    cpl_ok;
   logic                  beat_ok;
   logic                  r_has_data;
@@ -289,6 +290,7 @@ module atl_rob_chk #(
     b_token = '0;
     b_found = 1'b0;
     returnable = '0;
+    head_done = '0;
     for (int t = 0; t < NUM_TOKENS; t++) begin
       if (live_q[t] && m_seq_q[t] == ret_seq_q[m_write_q[t]][m_id_q[t]]) begin
         if (!m_write_q[t] && m_id_q[t] == r_id) begin
@@ -301,6 +303,7 @@ module atl_rob_chk #(
         end
         if (done_q[t]) begin
           returnable[m_write_q[t]] = 1'b1;
+          head_done[m_write_q[t]][m_id_q[t]] = 1'b1;
         end
       end
     end
@@ -494,6 +497,11 @@ module atl_rob_chk #(
   // Token life
   a_ready_once :
   assert property (@(posedge clk) disable iff (!rst_n) !serve_twice);
+
+  // An ID is ready only while the oldest token it owes on that channel has completed
+  a_ready_head_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (list_ready[0] & ~head_done[0]) == '0 && (list_ready[1] & ~head_done[1]) == '0);
 
   a_popped_was_ready :
   assert property (@(posedge clk) disable iff (!rst_n) !popped_unserved);
