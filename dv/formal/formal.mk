@@ -1,7 +1,9 @@
 # Proofs of the outstanding-request table, the reorder buffer and the completer
 
 FORMAL_DIR := $(BUILD)/formal
-FORMAL_TASKS := ort_safety ort_progress ort_gates rob_safety rob_progress rob_gates \
+
+# The longest task comes first, so that with -j2 the others run beside it
+FORMAL_TASKS := rob_safety ort_safety ort_progress ort_gates rob_progress rob_gates \
   completer_drain completer_gates
 
 .PHONY: formal $(addprefix formal_,$(FORMAL_TASKS))
