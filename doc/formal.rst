@@ -183,7 +183,7 @@ The proofs cover the table alone. The reorder buffer, the matcher, the timer and
 Reorder buffer
 --------------
 
-The harness ``dv/formal/atl_rob_formal.sv`` builds ``atl_rob`` with 8 tags, one local token (token 8), 4 AXI IDs, 8 read-beat slots and 8-bit data. Appends, completions from all five sources, read beats, priority flags and R and B ready are left free within the rules below. Reset can be asserted in any cycle.
+The harness ``dv/formal/atl_rob_formal.sv`` builds ``atl_rob`` with 8 tags, 2-bit AXI IDs, 4 read-beat slots and 5-bit data (a 3-bit tag and a 2-bit beat number). Eight tags is the smallest size that has a local token (token 8), because the buffer has one local token per 8 tags. To keep the state small, link appends use tags 0 to 3 only, and appends use IDs 1 and 2 only. These two IDs sit in different groups of the two-level round-robin pick and ID 1 is not the first member of its group, so both levels of the pick are exercised. Four slots still hold a read of the longest length (4 beats). Appends, completions from all five sources, read beats, priority flags and R and B ready are left free within the rules below. Reset can be asserted in any cycle.
 
 We do not copy the lists. The model gives every append the next sequence number of its ID and channel and counts the responses that AXI has finished on each ID and channel. The token that AXI must return next on an ID is then the live token of that ID whose number equals the count. The model also keeps, per token, whether it has completed, its error code, its length and the read beats that arrived. Every beat of a read carries its tag and beat number as data, so the data on R shows which token it came from.
 
@@ -208,6 +208,12 @@ We do not copy the lists. The model gives every append the next sequence number 
      - With R and B ready held high, R never goes more than 8 cycles in a row (B 6 cycles) without a transfer while the oldest token of some ID on that channel has completed (progress task only). In the checker the count stops while ready is low.
    * - ``a_ret_due``
      - Return-done follows the AXI return in the next cycle or the one after (progress task only).
+   * - ``a_ready_head_done``
+     - The ready bit of an ID is set only while the oldest token that the ID still owes on that channel has completed (safety task only).
+   * - ``a_sure_done``
+     - A walk candidate loaded from the ready queue or from the park register is done (safety task only).
+
+The last two properties look inside the lists. An ID whose ready bit is set too early pushes its head into the ready queue before it is done. The walk loads a popped token as sure and never stops on it, so it waits on that token for good. The order properties see this only once a completed token of another ID has waited behind it, which is past the depth we can reach. The ready bit itself is wrong three cycles after the completion that set it, so ``a_ready_head_done`` finds such a fault early. It compares the ready set with the shadow's head, not with the lists' own pointers.
 
 Aborted tokens are returned ahead of others through the priority ready queue. The priority flag is free on every completion, so ``a_r_order`` and ``a_b_order`` also cover the priority return.
 
@@ -290,46 +296,48 @@ Results
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 56 s
+     - 25 s
    * - ``ort_progress``
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 53 s
+     - 24 s
    * - ``ort_gates``
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 3 s
+     - 1 s
    * - ``rob_safety``
      - ``abc bmc3``
      - 11 cycles
      - no failure up to depth
-     - 55 s
+     - 166 s
    * - ``rob_progress``
      - ``abc bmc3``
      - 13 cycles
      - no failure up to depth
-     - 59 s
+     - 10 s
    * - ``rob_gates``
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 16 s
+     - 4 s
    * - ``completer_drain``
      - ``abc bmc3``
      - 10 cycles
      - no failure up to depth
-     - 79 s
+     - 47 s
    * - ``completer_gates``
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 5 s
+     - 3 s
 
-The whole ``make -j2 formal`` took 200 s. The bounded depths are what fits that budget. With ``smtbmc`` and Bitwuzla the eleventh cycle of ``rob_safety`` alone took more than 2 minutes, and ``abc pdr``, on writes only with two IDs and three completion sources, had not finished after 4 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. Out-of-range array reads become free values that way, which can only add behaviours.
+The whole ``make -j2 formal`` took 167 s, with ``rob_safety`` started first and the other tasks beside it. The bounded depths are what fits the budget of about 5 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. Out-of-range array reads become free values that way, which can only add behaviours.
 
-Each new property can fail. We applied one-line faults to a copy of the RTL and ran the task on it.
+We tried to make ``rob_safety`` unbounded before settling on a bounded check, on a first version of the present harness that used IDs 0 and 1. ``abc pdr`` had not finished after 8 minutes, with several properties still timing out in its frames. k-induction (``smtbmc`` with Yices, induction length 4) failed its induction step on ``a_ret_owed`` and ``a_ready_head_done``, from states that cannot be reached from reset. Closing it needs invariants that tie the next-pointer RAMs, the walk and park registers, the ready queues and both output queues to the shadow, and we have not written them. A deeper bounded check does not fit either. ``smtbmc`` with Yices had not finished step 9 after 4 minutes, and with ``abc bmc3`` step 10 of ``rob_safety`` alone took 125 s in the run above. ``rob_progress`` is cheaper, but its step 13 alone took 95 s.
+
+Each new property can fail. We applied one-line faults to a copy of the RTL and ran the task on it. The step is the last cycle of the counterexample, counted from 0.
 
 .. list-table::
    :header-rows: 1
@@ -348,14 +356,20 @@ Each new property can fail. We applied one-line faults to a copy of the RTL and 
      - ``a_b_code`` failed at step 10
    * - A completion sets its ID ready without being at the head
      - ``rob_safety``
-     - not found at depth 11
+     - ``a_ready_head_done`` failed at step 6
+   * - A completion sets its ID ready without being at the head
+     - ``rob_progress``
+     - ``a_gap_b`` failed at step 12
+   * - Every token loaded by the walk is marked sure
+     - ``rob_safety``
+     - ``a_sure_done`` failed at step 9
 
-The last fault pushes the head of an ID before it is done, and the walk then waits on it for good, which shows only after a second token has been appended and completed behind that head and a token of another ID waits too. That takes more than 11 cycles from reset, and more than the 13 of ``rob_progress``. Each step past 11 multiplies the run time by about ten (step 11 alone took 5 minutes), so the ``rob_safety`` depth reaches the first responses on each channel and not a second walk on one ID. Order across several tokens of an ID is checked by the same properties in the checker, in every simulation. The proofs found no fault in the RTL.
+In the head fault a completion behind the head of an ID pushes that head into the ready queue, and the walk waits on it for good. ``rob_safety`` sees the wrong ready bit three cycles after the completion. ``rob_progress`` sees it when a completed write has waited more than 6 cycles behind the stuck walk. With the earlier harness (8 link tags, 4 IDs) this fault was not found at depth 11. The three reorder-buffer faults were run on the present harness. The completer and table harnesses are unchanged, so their rows are from the earlier runs. The proofs found no fault in the RTL.
 
 Limits
 ------
 
-The reorder-buffer and completer tasks are bounded, so they show nothing about traces longer than their depth (11, 13 and 10 cycles from reset). At those depths the reorder buffer returns its first responses on each channel, and a drain answer can already meet an owed request of its source (the fault above failed at step 6). A second walk along one ID is not reached, and neither is a per-token bound on the wait for a response, so starvation of one ID by others is not covered. That every slot is eventually freed is not proved either, only that it is freed at most once and never early. The data and attributes of the completer's responses are not checked beyond their type, tag and source. The proofs run at the sizes given above, where each gated group is a single bank.
+The reorder-buffer and completer tasks are bounded, so they show nothing about traces longer than their depth (11, 13 and 10 cycles from reset). At those depths the reorder buffer returns its first responses on each channel, and a drain answer can already meet an owed request of its source (the fault above failed at step 6). A second walk along one ID is not reached by the order properties, and neither is a per-token bound on the wait for a response, so starvation of one ID by others is not covered. The ready-set property reaches further, because it fails as soon as a ready bit is set early. The reorder-buffer proofs use 4 link tags and IDs 1 and 2 only, so the lists together never hold more than 5 tokens, and the third and fourth IDs of the arbiter are never ready. That every slot is eventually freed is not proved either, only that it is freed at most once and never early. The data and attributes of the completer's responses are not checked beyond their type, tag and source. The proofs run at the sizes given above, where each gated group is a single bank.
 
 Simulation
 ----------
@@ -389,9 +403,9 @@ The table below lists the runs of the targets that bind these checkers, with ``J
      - Verilator
      - 7 of 7
 
-The requester build binds the reorder-buffer checker as well, and its top-level targets were not run with the new properties.
+The requester build binds the reorder-buffer checker as well, and its top-level targets were not run with the new properties. ``a_ready_head_done`` was added to the checker after the other rows were run, so only the two ``test_unit_rob`` rows include it.
 
-The first bound we set for ``a_gap_r`` was 6 cycles, the same as for B, and it fired in the unit tests on the first read of every test. A read needs two more cycles through the beat stages and the output queue, so the bound is 8 for R. With the walk fault above applied to a copy, the unit tests failed 13 of 20, with the checker firing in every failed test.
+The first bound we set for ``a_gap_r`` was 6 cycles, the same as for B, and it fired in the unit tests on the first read of every test. A read needs two more cycles through the beat stages and the output queue, so the bound is 8 for R. With the walk fault above applied to a copy, the unit tests failed 13 of 20, with the checker firing in every failed test. With the head fault applied to a copy, ``make test_unit_rob SIM=verilator`` failed its first test when ``a_ready_head_done`` fired at 39 ns. Verilator stops at the first failed assertion, so the other 19 tests did not run.
 
 Running
 -------
