@@ -4,9 +4,9 @@ import os
 
 import cocotb
 
-from atl_defs import NUM_TAGS, ErrCode
+from atl_defs import EPOCHS_PER_TIMEOUT, NUM_TAGS, ErrCode
 from atl_env import window_dest
-from atl_fault_cases import print_figures, timeout_pass
+from atl_fault_cases import E_MIN, print_figures, timeout_pass
 from atl_fault_env import WALK_CODES, FaultEnv
 from atl_remote_node import Behavior
 
@@ -52,7 +52,8 @@ async def test_timeout_window(dut):
     await env.finish()
     env.check_findings()
     assert not all_problems, f"{len(all_problems)} timeout window problems, first: {all_problems[0]}"
-    assert 3360 in all_figures and len(all_figures) >= 4, f"periods measured: {sorted(all_figures)}"
+    smallest = EPOCHS_PER_TIMEOUT * E_MIN
+    assert smallest in all_figures and len(all_figures) >= 4, f"periods measured: {sorted(all_figures)}"
 
 
 @cocotb.test()
@@ -77,6 +78,7 @@ async def test_fail_target(dut):
     assert free == 0, f"{free} tags free with {NUM_TAGS} requests outstanding"
 
     victims = [request for request in env.model.outstanding() if request.dest == failing]
+    assert len(victims) == NUM_TAGS, f"{len(victims)} requests outstanding to the destination"
     start = await env.force_fail(failing)
     await env.wait_for(lambda: all(request.completed for request in victims), 4 * FAIL_TARGET)
     worst = max((request.complete_cycle or env.cycle) - start for request in victims)
