@@ -242,6 +242,69 @@ A third set of tests runs on ``atl_bridge_top`` as well. ``dv/tb/atl_bridge_env.
      - toggle coverage of the table, timer and reorder storage over 50,000 idle cycles after traffic
      - idle target
 
+Cover points
+------------
+
+Each cover point below must be hit at least once by ``make coverage``, and the run fails on one that is never hit or is in no build. The first group is bound to the shared core (``atl_core_cover``) and to the request queue head (``atl_ingress_tx_cover``) in the coverage builds of both tops. The second group sits in the bound checkers of the units, so the unit benches reach them too. The counts are read from Verilator's coverage data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+     - Expected from
+   * - ``c_response_meets_timeout``
+     - A response reaches the table in the cycle a timeout abort names the same tag
+     - ``test_response_meets_timeout``, ``test_r4_same_cycle_exactly_once``
+   * - ``c_late_response``
+     - A late response to a quarantined tag is counted and releases the tag
+     - ``test_timeout_silent_destination``, ``test_late_response_after_generation_wrap``
+   * - ``c_fail_while_waiting_credit``
+     - The head of the request queue waits for its lane, then is aborted because its destination failed
+     - ``test_fail_while_waiting_for_credit``
+   * - ``c_write_unknown``
+     - A write completes with WRITE_UNKNOWN
+     - ``test_write_timeout_unknown``
+   * - ``c_late_response_in_drain``
+     - A late response arrives while a drain is in progress
+     - ``test_drain_with_late_responses``
+   * - ``c_all_tags_outstanding``
+     - No tag is free
+     - ``test_fail_target``, ``test_tags_quarantined``
+   * - ``c_all_tags_quarantined``
+     - All 512 tags are quarantined
+     - ``test_tags_quarantined``
+   * - ``c_stale_response``, ``c_duplicate_response``, ``c_malformed_response``
+     - The matcher drops a stale, a duplicate and a malformed response
+     - ``test_bad_responses``
+   * - ``c_dest_suspect``, ``c_dest_failed``
+     - A destination turns SUSPECT, and FAILED
+     - ``test_strikes_suspect_then_failed``
+   * - ``c_drain_done``, ``c_drain_timeout``
+     - A drain answer re-admits a destination, and a drain times out
+     - ``test_drain_after_walk``, ``test_drain_timeout``
+   * - ``c_completer_local_timeout``, ``c_completer_late_dropped``
+     - The completer answers with a local timeout, and drops the late local response
+     - ``test_bridge_local_timeout``
+   * - ``c_low_power``
+     - The link layer acknowledges the low-power request
+     - ``test_power_idle_entry``
+   * - ``c_reads_back_to_back``, ``c_write_beats_back_to_back``
+     - Read requests on the header lane, and write beats on the data lane, in consecutive cycles
+     - ``test_random_traffic``, unit ``ingress``
+   * - ``c_head_abort``, ``c_buffer_full``
+     - A queued request is aborted at the head, and the write-data buffer is full
+     - unit ``ingress``
+   * - ``c_back_to_back_claims``
+     - The matcher claims responses in consecutive cycles
+     - ``test_perf_many_ids``
+   * - ``c_both_lanes``, ``c_walk_done``
+     - Both abort lanes of the timeout engine are busy in one cycle, and a destination walk finishes
+     - unit ``timeout``, ``test_dest_fail_and_drain``
+   * - ``c_refused``, ``c_all_drains``
+     - A health command is refused, and every drain slot is busy
+     - unit ``health``
+
 Running
 -------
 

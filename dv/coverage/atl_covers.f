@@ -1,0 +1,2 @@
+dv/coverage/atl_core_cover.sv
+dv/coverage/atl_ingress_tx_cover.sv
