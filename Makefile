@@ -81,17 +81,30 @@ VERILATOR_TEST_FLAGS := --vpi --public-flat-rw --prefix Vtop --timescale 1ns/1ps
 
 # Registers and RAM models start from random values, as silicon does, so
 # every Verilator run is already a random-start run
-verilator_model = $(BUILD)/verilator/$(or $(2),$(1))
+MODEL_BUILD ?= $(BUILD)
+verilator_model = $(MODEL_BUILD)/verilator/$(or $(2),$(1))
+
+# Targets that share a model may run at once, so the build is locked. Under
+# make coverage the C++ compile takes its jobs from the calling make (MODEL_JOBS
+# empty), and every run goes through SIM_CMD_PREFIX, which names its data file.
+# Code that runs once at start-up is compiled without optimization, to shorten
+# the compile of the large coverage models.
+MODEL_JOBS ?= -j$(JOBS)
+
+define verilator_build
+	@mkdir -p $(1)
+	flock $(1)/.lock -c 'verilator -cc --exe -Mdir $(1) --top-module $(2) -o $(2) $(VERILATOR_TEST_FLAGS) \
+	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
+	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp -f $(3) $(4) && \
+	  $(MAKE) --no-print-directory -s -C $(1) -f Vtop.mk $(MODEL_JOBS) OPT_SLOW=-O0 > /dev/null'
+endef
 
 define cocotb_verilator
-	@rm -f $(call cocotb_results,$(1)); mkdir -p $(call verilator_model,$(1),$(7)) $(dir $(call cocotb_results,$(1)))
-	verilator -cc --exe -Mdir $(call verilator_model,$(1),$(7)) --top-module $(2) -o $(2) $(VERILATOR_TEST_FLAGS) \
-	  -LDFLAGS "-Wl,-rpath,$(COCOTB_LIB_DIR) -L$(COCOTB_LIB_DIR) -lcocotbvpi_verilator" \
-	  $(COCOTB_SHARE)/lib/verilator/verilator.cpp -f $(3) $(6)
-	$(MAKE) --no-print-directory -s -C $(call verilator_model,$(1),$(7)) -f Vtop.mk -j$(JOBS) > /dev/null
+	@rm -f $(call cocotb_results,$(1)); mkdir -p $(dir $(call cocotb_results,$(1)))
+	$(call verilator_build,$(call verilator_model,$(1),$(7)),$(2),$(3),$(6))
 	cd $(call verilator_model,$(1),$(7)) && $(COCOTB_ENV) COCOTB_TOPLEVEL=$(2) COCOTB_TEST_MODULES=$(4) \
 	  COCOTB_RESULTS_FILE=$(call cocotb_results,$(1)) PYTHONPATH=$(call cocotb_pythonpath,$(5)) \
-	  ./$(2) +verilator+rand+reset+2 +verilator+seed+$(SEED)
+	  $(SIM_CMD_PREFIX) ./$(2) +verilator+rand+reset+2 +verilator+seed+$(SEED)
 	$(PYTHON) dv/test_summary.py --check $(call cocotb_results,$(1))
 endef
 
@@ -111,20 +124,29 @@ TB_TESTS :=
 -include $(wildcard dv/tb/*.mk)
 TESTS := $(UNIT_TESTS) $(TB_TESTS)
 
-# Every test target runs even after a failure, and the summary decides. A
-# target that runs past TEST_TIMEOUT seconds is stopped and counts as failed.
+# Test targets run in parallel, each with a build folder of its own, so the
+# results files under it are its own. Verilator models stay shared under
+# $(BUILD)/verilator. Every target runs even after a failure, and the summary
+# decides. A target that runs past TEST_TIMEOUT seconds is stopped and counts
+# as failed. The longest targets are started first.
+TEST_JOBS ?= $(shell nproc)
 TEST_TIMEOUT ?= 3600
+TEST_FIRST := timeout_window perf_bridge test_health test_review perf
+TEST_ORDER = $(filter $(TEST_FIRST),$(TESTS)) $(filter-out $(TEST_FIRST),$(TESTS))
 
 test:
 	@rm -rf $(RESULTS); mkdir -p $(RESULTS)
-	@for target in $(TESTS); do \
-	  echo "== $$target"; \
-	  mkdir -p $(RESULTS)/$$target; touch $(RESULTS)/$$target.start; sleep 1; \
-	  timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory $$target || touch $(RESULTS)/$$target.failed; \
-	  touch $(RESULTS)/$$target.end; \
-	  $(PYTHON) dv/test_summary.py --collect $(RESULTS)/$$target.start $(RESULTS)/$$target $(BUILD); \
-	done
+	@$(MAKE) --no-print-directory -j$(TEST_JOBS) -k $(addprefix test_run_,$(TEST_ORDER)) || true
 	@$(PYTHON) dv/test_summary.py $(RESULTS) $(TESTS)
+
+test_run_%:
+	@mkdir -p $(RESULTS)/$*; rm -rf $(BUILD)/tests/$*/cocotb; touch $(RESULTS)/$*.start; sleep 1; \
+	timeout $(TEST_TIMEOUT) $(MAKE) --no-print-directory BUILD=$(BUILD)/tests/$* MODEL_BUILD=$(BUILD) $* \
+	  > $(RESULTS)/$*.log 2>&1 || touch $(RESULTS)/$*.failed; \
+	touch $(RESULTS)/$*.end; \
+	$(PYTHON) dv/test_summary.py --collect $(RESULTS)/$*.start $(RESULTS)/$* $(BUILD)/tests/$*; \
+	echo "== $* $$(test -e $(RESULTS)/$*.failed && echo failed || echo done)," \
+	  "$$(( $$(stat -c %Y $(RESULTS)/$*.end) - $$(stat -c %Y $(RESULTS)/$*.start) )) s, log $(RESULTS)/$*.log"
 
 -include dv/coverage/coverage.mk
 

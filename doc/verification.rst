@@ -308,4 +308,4 @@ Each cover point below must be hit at least once by ``make coverage``, and the r
 Running
 -------
 
-``make test`` runs every unit test and every top-level functional test on the simulator named in ``tools/``, and ``SIM=verilator`` runs the same tests on Verilator. The model's own unit tests run as ``test_model``. The measurement targets run separately: ``make perf`` and ``make perf_bridge`` print one line per case, such as ``perf one_id: 100.00``, and fail below 95%, ``make timeout_window`` prints the earliest and latest completion per setting in units of T, ``make fail_target`` prints the worst completion time after the failure, and ``make idle_target`` prints the toggles seen in storage. Results go to ``build/`` unless ``BUILD`` says otherwise.
+``make test`` runs every unit test, every top-level functional test and the five measurement targets on the simulator named in ``tools/``, apart from ``idle_target`` and the link and table unit benches, which always run on Verilator. ``SIM=verilator`` runs the same tests on Verilator. The model's own unit tests run as ``test_model``. The targets run in parallel, ``TEST_JOBS`` at once (the number of cores by default), each with its output in ``build/results/<target>.log``. Each measurement target fails on a miss of its requirement and can also be run alone: ``make perf`` and ``make perf_bridge`` print one line per case, such as ``perf one_id: 100.00``, and fail below 95%, ``make timeout_window`` prints the earliest and latest completion per setting in units of T and fails outside T to 1.25T, ``make fail_target`` prints the worst completion time after the failure and fails above 1,500 cycles, and ``make idle_target`` prints the toggles seen in storage and fails on any. Results go to ``build/`` unless ``BUILD`` says otherwise.

@@ -61,12 +61,12 @@ def known_failures():
     return set(re.findall(r"^   \* - ``([\w.]+)``", section, re.MULTILINE))
 
 
-def run_time(results, target):
-    """Seconds between the start and end stamps of one target, or None."""
+def stamps(results, target):
+    """Start and end times of one target, or None."""
     start, end = results / f"{target}.start", results / f"{target}.end"
     if not (start.exists() and end.exists()):
         return None
-    return end.stat().st_mtime - start.stat().st_mtime
+    return start.stat().st_mtime, end.stat().st_mtime
 
 
 def summarize(results, targets):
@@ -116,16 +116,16 @@ def summarize(results, targets):
             else:
                 print(f"FAIL {target}: {reason}")
                 failed += 1
-        rows.append((target, counts, run_time(results, target)))
+        rows.append((target, counts, stamps(results, target)))
 
     width = max((len(target) for target in targets), default=6)
-    total_time = 0.0
-    for target, (target_passed, target_failed), seconds in rows:
-        shown = "" if seconds is None else f"{seconds:8.0f} s"
-        total_time += seconds or 0.0
+    for target, (target_passed, target_failed), times in rows:
+        shown = "" if times is None else f"{times[1] - times[0]:8.0f} s"
         print(f"  {target:<{width}}  {target_passed:4d} passed  {target_failed:3d} failed {shown}")
-    if total_time:
-        print(f"  {'total':<{width}}  {total_time / 60:.1f} min")
+    spans = [span for _, _, span in rows if span]
+    if spans:
+        wall = max(end for _, end in spans) - min(start for start, _ in spans)
+        print(f"  {'elapsed':<{width}}  {wall / 60:.1f} min")
     if passed + failed == 0:
         print("no tests ran")
         failed = 1

@@ -43,4 +43,5 @@ idle_target:
 	  --before-report $(IDLE_BUILD)/idle_before.json --after-report $(IDLE_BUILD)/idle_after.json \
 	  --window $(IDLE_WINDOW)
 
-TB_TESTS += test_bridge test_power test_reset_bridge test_reset_requester test_regs
+TB_TESTS += test_bridge test_power test_reset_bridge test_reset_requester test_regs perf_bridge
+TB_TESTS += idle_target

@@ -11,7 +11,7 @@ test_health:
 test_review:
 	$(call tb_run,tb_review,requester,test_review)
 
-# Measured targets, run on their own
+# Measured targets
 timeout_window: COCOTB_ENV += COCOTB_TEST_FILTER=test_timeout_window
 timeout_window:
 	$(call tb_run,tb_timeout_window,requester,test_targets)
@@ -20,4 +20,4 @@ fail_target: COCOTB_ENV += COCOTB_TEST_FILTER=test_fail_target
 fail_target:
 	$(call tb_run,tb_fail_target,requester,test_targets)
 
-TB_TESTS += test_timeout test_health test_review
+TB_TESTS += test_timeout test_health test_review timeout_window fail_target
