@@ -1,34 +1,43 @@
-# Line, branch and cover-point coverage of the RTL over the unit and top-level tests
+# Line, branch and cover-point coverage of both builds
 
 COVERAGE_BUILD ?= $(BUILD)/coverage
 COVERAGE_DATA = $(COVERAGE_BUILD)/data
-COVERAGE_TESTS ?= $(filter-out test_model,$(TESTS))
+COVERAGE_TESTS ?= $(filter-out test_model idle_target,$(TESTS))
+COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_MINIMUM ?= 90
 COVERAGE_SCRIPT := $(PYTHON) $(ROOT)/dv/coverage/merge_coverage.py
+COVERAGE_MAKE = $(MAKE) --no-print-directory SIM=verilator ATL_COVERAGE=1 BUILD=$(COVERAGE_BUILD)/tests \
+  BUILD_DIR=$(COVERAGE_BUILD)/tests MODEL_JOBS=
 
-# Every test target is run on Verilator with ATL_COVERAGE set, in a build
-# folder of its own so that the plain test builds are left alone. The runner
-# scripts start each simulation through SIM_CMD_PREFIX, which gives every run
-# its own data file; the Makefile's own tests leave coverage.dat in their build
-# folder, and both are gathered into one folder per target.
-.PHONY: coverage
+# The unit benches run while the two top-level models compile, and the
+# top-level tests follow. Starting a top-level test before its model exists
+# would leave its job slot idle on the build lock.
+COVERAGE_UNIT_RUNS = $(addprefix coverage_run_,$(filter $(UNIT_TESTS),$(COVERAGE_TESTS)))
+COVERAGE_TOP_RUNS = $(addprefix coverage_run_,$(filter-out $(UNIT_TESTS),$(COVERAGE_TESTS)))
+
+.PHONY: coverage coverage_models coverage_runs
 coverage:
-	@rm -rf $(COVERAGE_BUILD); mkdir -p $(COVERAGE_DATA)
-	@for target in $(COVERAGE_TESTS); do \
-	  echo "== $$target (coverage)"; \
-	  touch $(COVERAGE_DATA)/$$target.start; sleep 1; \
-	  SIM_CMD_PREFIX="$(COVERAGE_SCRIPT) run $(COVERAGE_DATA)/$$target" \
-	  $(MAKE) --no-print-directory SIM=verilator ATL_COVERAGE=1 BUILD=$(COVERAGE_BUILD)/tests \
-	    BUILD_DIR=$(COVERAGE_BUILD)/tests TB_BUILD=$(COVERAGE_BUILD)/tests/tb \
-	    TB3_BUILD=$(COVERAGE_BUILD)/tests/tb3 $$target \
-	    || touch $(COVERAGE_DATA)/$$target.failed; \
-	  $(COVERAGE_SCRIPT) collect $(COVERAGE_DATA)/$$target.start $(COVERAGE_DATA)/$$target \
-	    $(COVERAGE_BUILD)/tests; \
-	done
+	@rm -rf $(COVERAGE_DATA); mkdir -p $(COVERAGE_DATA)
+	@$(MAKE) --no-print-directory -j$(COVERAGE_JOBS) -k coverage_models || true
+	@$(MAKE) --no-print-directory -j$(COVERAGE_JOBS) -k coverage_runs || true
 	@$(COVERAGE_SCRIPT) report --data $(COVERAGE_DATA) --minimum $(COVERAGE_MINIMUM) \
 	  $(COVERAGE_TESTS) | tee $(COVERAGE_BUILD)/report.txt; exit $${PIPESTATUS[0]}
 
-# Lines and branches that no test reached, for writing tests and exclusions
-.PHONY: coverage_missed
-coverage_missed:
-	@$(COVERAGE_SCRIPT) missed $(wildcard $(COVERAGE_DATA)/*/*.dat)
+coverage_models: $(if $(COVERAGE_TOP_RUNS),$(addprefix coverage_model_,$(BUILDS))) $(COVERAGE_UNIT_RUNS)
+
+coverage_runs: $(COVERAGE_TOP_RUNS)
+
+# A model that fails to build is left to its tests, which then fail
+.PHONY: $(addprefix coverage_model_,$(BUILDS))
+$(addprefix coverage_model_,$(BUILDS)): coverage_model_%:
+	@start=$$(date +%s); \
+	$(COVERAGE_MAKE) tb_model_$* > $(COVERAGE_DATA)/model_$*.log 2>&1; \
+	echo "== model $* rc $$? $$(( $$(date +%s) - start )) s"
+
+# Each run writes its own data file under its target's folder
+coverage_run_%:
+	@mkdir -p $(COVERAGE_DATA)/$*; start=$$(date +%s); \
+	SIM_CMD_PREFIX="$(COVERAGE_SCRIPT) run $(COVERAGE_DATA)/$*" $(COVERAGE_MAKE) $* \
+	  > $(COVERAGE_DATA)/$*.log 2>&1 || touch $(COVERAGE_DATA)/$*.failed; \
+	echo "== $* $$(test -e $(COVERAGE_DATA)/$*.failed && echo failed || echo passed)" \
+	  "$$(( $$(date +%s) - start )) s"

@@ -5,7 +5,15 @@ TB_DIRS := dv/tb dv/model
 # $(call tb_run,NAME,BUILD,TEST_MODULE,EXTRA) runs a test module on the top of
 # BUILD (requester or bridge) with its checkers bound. Every target of one
 # build shares a Verilator model.
-tb_run = $(call cocotb_run,$(1),$(TOP_$(2)),$(FLIST_$(2)),$(3),$(TB_DIRS),$(CHECKERS_$(2)) $(4),tb_$(2))
+tb_run = $(call cocotb_run,$(1),$(TOP_$(2)),$(FLIST_$(2)),$(3),$(TB_DIRS),$(CHECKERS_$(2)) $(TB_COVERS) $(4),tb_$(2))
+
+# Coverage builds add the plan's cover points
+TB_COVERS = $(if $(ATL_COVERAGE),-f dv/coverage/atl_covers.f)
+
+# Verilator model of one build without running a test, for make coverage
+.PHONY: $(addprefix tb_model_,$(BUILDS))
+$(addprefix tb_model_,$(BUILDS)): tb_model_%:
+	$(call verilator_build,$(call verilator_model,,tb_$*),$(TOP_$*),$(FLIST_$*),$(CHECKERS_$*) $(TB_COVERS))
 
 .PHONY: test_model test_top test_top_random_init perf
 
@@ -24,4 +32,4 @@ test_top_random_init:
 perf:
 	$(call tb_run,tb_perf,requester,test_perf)
 
-TB_TESTS += test_model test_top test_top_random_init
+TB_TESTS += test_model test_top test_top_random_init perf
