@@ -128,15 +128,17 @@ TESTS := $(UNIT_TESTS) $(TB_TESTS)
 # results files under it are its own. Verilator models stay shared under
 # $(BUILD)/verilator. Every target runs even after a failure, and the summary
 # decides. A target that runs past TEST_TIMEOUT seconds is stopped and counts
-# as failed. The longest targets are started first.
+# as failed. The longest targets are started first. Under a parallel make
+# (make -j lint test coverage) the runs take their slots from its pool instead.
 TEST_JOBS ?= $(shell nproc)
+job_pool = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(1))
 TEST_TIMEOUT ?= 3600
 TEST_FIRST := timeout_window perf_bridge test_health test_review perf
 TEST_ORDER = $(filter $(TEST_FIRST),$(TESTS)) $(filter-out $(TEST_FIRST),$(TESTS))
 
 test:
 	@rm -rf $(RESULTS); mkdir -p $(RESULTS)
-	@$(MAKE) --no-print-directory -j$(TEST_JOBS) -k $(addprefix test_run_,$(TEST_ORDER)) || true
+	@$(MAKE) --no-print-directory $(call job_pool,$(TEST_JOBS)) -k $(addprefix test_run_,$(TEST_ORDER)) || true
 	@$(PYTHON) dv/test_summary.py $(RESULTS) $(TESTS)
 
 test_run_%:

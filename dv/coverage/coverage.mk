@@ -18,8 +18,8 @@ COVERAGE_TOP_RUNS = $(addprefix coverage_run_,$(filter-out $(UNIT_TESTS),$(COVER
 .PHONY: coverage coverage_models coverage_runs
 coverage:
 	@rm -rf $(COVERAGE_DATA); mkdir -p $(COVERAGE_DATA)
-	@$(MAKE) --no-print-directory -j$(COVERAGE_JOBS) -k coverage_models || true
-	@$(MAKE) --no-print-directory -j$(COVERAGE_JOBS) -k coverage_runs || true
+	@$(MAKE) --no-print-directory $(call job_pool,$(COVERAGE_JOBS)) -k coverage_models || true
+	@$(MAKE) --no-print-directory $(call job_pool,$(COVERAGE_JOBS)) -k coverage_runs || true
 	@$(COVERAGE_SCRIPT) report --data $(COVERAGE_DATA) --minimum $(COVERAGE_MINIMUM) \
 	  $(COVERAGE_TESTS) | tee $(COVERAGE_BUILD)/report.txt; exit $${PIPESTATUS[0]}
 
