@@ -297,7 +297,7 @@ Each cover point below must be hit at least once by ``make coverage``, and the r
      - unit ``ingress``
    * - ``c_back_to_back_claims``
      - The matcher claims responses in consecutive cycles
-     - ``test_perf_many_ids``
+     - ``test_random_traffic``
    * - ``c_both_lanes``, ``c_walk_done``
      - Both abort lanes of the timeout engine are busy in one cycle, and a destination walk finishes
      - unit ``timeout``, ``test_dest_fail_and_drain``

@@ -1,8 +1,11 @@
 # Line, branch and cover-point coverage of both builds
 
+# The throughput and timeout-window targets repeat the traffic of the
+# functional tests for tens of thousands of cycles and would be the longest
+# runs, and the idle target has a toggle build of its own, so all are left out.
 COVERAGE_BUILD ?= $(BUILD)/coverage
 COVERAGE_DATA = $(COVERAGE_BUILD)/data
-COVERAGE_TESTS ?= $(filter-out test_model idle_target,$(TESTS))
+COVERAGE_TESTS ?= $(filter-out test_model idle_target perf perf_bridge timeout_window,$(TESTS))
 COVERAGE_JOBS ?= $(shell nproc)
 COVERAGE_MINIMUM ?= 90
 COVERAGE_SCRIPT := $(PYTHON) $(ROOT)/dv/coverage/merge_coverage.py
