@@ -134,7 +134,7 @@ TEST_JOBS ?= $(shell nproc)
 job_pool = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(1))
 TEST_TIMEOUT ?= 3600
 TEST_FIRST := timeout_window perf_bridge test_health test_review perf
-TEST_ORDER = $(filter $(TEST_FIRST),$(TESTS)) $(filter-out $(TEST_FIRST),$(TESTS))
+TEST_ORDER = $(foreach target,$(TEST_FIRST),$(filter $(target),$(TESTS))) $(filter-out $(TEST_FIRST),$(TESTS))
 
 test:
 	@rm -rf $(RESULTS); mkdir -p $(RESULTS)

@@ -16,7 +16,7 @@ COVERAGE_MAKE = $(MAKE) --no-print-directory SIM=verilator ATL_COVERAGE=1 BUILD=
 # top-level tests follow. Starting a top-level test before its model exists
 # would leave its job slot idle on the build lock.
 COVERAGE_UNIT_RUNS = $(addprefix coverage_run_,$(filter $(UNIT_TESTS),$(COVERAGE_TESTS)))
-COVERAGE_TOP_RUNS = $(addprefix coverage_run_,$(filter-out $(UNIT_TESTS),$(COVERAGE_TESTS)))
+COVERAGE_TOP_RUNS = $(addprefix coverage_run_,$(filter-out $(UNIT_TESTS),$(filter $(COVERAGE_TESTS),$(TEST_ORDER))))
 
 .PHONY: coverage coverage_models coverage_runs
 coverage:
