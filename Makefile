@@ -133,7 +133,7 @@ TESTS := $(UNIT_TESTS) $(TB_TESTS)
 TEST_JOBS ?= $(shell nproc)
 job_pool = $(if $(findstring --jobserver-auth,$(MAKEFLAGS)),,-j$(1))
 TEST_TIMEOUT ?= 3600
-TEST_FIRST := timeout_window perf_bridge test_health test_review perf
+TEST_FIRST := perf_bridge timeout_window idle_target perf test_health test_review
 TEST_ORDER = $(foreach target,$(TEST_FIRST),$(filter $(target),$(TESTS))) $(filter-out $(TEST_FIRST),$(TESTS))
 
 test:
