@@ -170,9 +170,12 @@ def report(args):
 
     # Every cover point built must be hit, and every planned one must be built
     covers = defaultdict(int)
+    files = defaultdict(set)
     for (name, _line, _column, kind, comment), (count, _span) in points.items():
         if kind == "user":
             covers[comment] += count
+            files[comment].add(name)
+    problems += [f"cover point {name} is in {len(files[name])} files" for name in files if len(files[name]) > 1]
     print(f"\n{'cover point':<36} {'hits':>10}")
     for name in sorted(set(covers) | set(planned_covers())):
         print(f"{name:<36} {covers[name] if name in covers else 'not built':>10}")
