@@ -1,14 +1,26 @@
 Code coverage
 =============
 
-We measure line and branch coverage of the RTL with Verilator, over the same unit and top-level tests that ``make test`` runs, and check that every cover property in the bound checkers was hit at least once. ``make coverage`` runs it all and fails below 90% of the lines or of the branches, on a cover point that was never hit, and on a test that did not run or left no data.
+We measure line and branch coverage of the RTL of both builds with Verilator, over the unit and top-level tests of ``make test``, and we collect the cover points of the verification plan. ``make coverage`` is part of the CI command. It fails below 90% of the lines or of the branches, on a cover point that was never hit or is in no build, on a test target that failed or left no data, and on a data file that it cannot read.
 
-What is measured
-----------------
+How a run works
+---------------
 
-Every test target is built again with ``--coverage-line --coverage-user`` and run with ``ATL_COVERAGE=1`` in its own folder (``build/coverage/tests``), so the plain test builds are left alone. Each simulation writes its own data file, and ``dv/coverage/merge_coverage.py`` merges them all.
+Every test target is built again with ``--coverage-line --coverage-user`` and run with ``ATL_COVERAGE=1`` in ``build/coverage/tests``, so the plain test builds are left alone. There is one model per top (requester and bridge), which every top-level target of that build shares, and one per unit bench. The link bench builds two parameter variants and the table bench three.
 
-A coverage point is counted once per source position, so instances and parameter variants of one module share it. Only the design itself counts: ``rtl/`` without the checkers, the package and the interfaces. Testbench code is never counted.
+The run has two phases, each with ``COVERAGE_JOBS`` jobs at once, the number of cores by default. Under a parallel make, as in CI, they take their jobs from its pool instead.
+
+#. The two top-level models compile while the unit benches build and run. The C++ compiles take their jobs from the same pool, except in the link and table benches, which build through their own scripts.
+#. Every top-level test target runs on the model of its build, all in parallel.
+
+A top-level test is not started before its model exists, because it would hold a job while it waited for the build.
+
+Each simulation is started through ``dv/coverage/merge_coverage.py run``, which gives it a data file of its own under ``build/coverage/data/<target>/``. The test output of each target goes to ``build/coverage/data/<target>.log``. The top-level coverage builds also contain the plan's cover modules from ``dv/coverage/atl_covers.f``. Four targets of ``make test`` are left out, besides the model's pytest suite. ``perf``, ``perf_bridge`` and ``timeout_window`` repeat the traffic of the functional tests for tens of thousands of cycles and would be the longest runs by far, and ``idle_target`` has a toggle build of its own.
+
+What is counted
+---------------
+
+A coverage point is counted once per source position, so instances and parameter variants of one module share it, and so do the two builds. Only the design itself counts: ``rtl/`` without the checkers, the package and the interfaces. Testbench code is never counted.
 
 .. list-table::
    :header-rows: 1
@@ -20,12 +32,12 @@ A coverage point is counted once per source position, so instances and parameter
    * - Branch
      - Every arm that Verilator marks as a branch (``if``, ``else``, each ``case`` item and both arms of ``?:``) must be taken at least once.
    * - Cover point
-     - Every ``cover property`` in ``rtl/checkers/`` must be hit in at least one test. A checker whose unit is in no test build counts as missed.
+     - Every ``cover property`` in a coverage build must be hit in at least one test, and every cover point listed in the verification plan (section Cover points) must be in some build. The counts are read from the data files.
 
 Results
 -------
 
-The figures below come from one run of ``make coverage`` over every unit and top-level test of ``make test``, with the exclusions applied. The run took 37 minutes on a loaded 8-core machine, most of it compiling the coverage builds, which is why it is not part of CI.
+The figures below come from one run of ``make coverage`` over the unit benches and the top-level targets of both builds, with the exclusions applied. The throughput and timeout-window targets were dropped from its list between its two phases, so its report was made again with the final list. All 26 cover points of the verification plan were hit, the fewest being ``c_drain_timeout`` (2 hits), ``c_dest_suspect`` (4) and ``c_drain_done`` (7).
 
 .. list-table::
    :header-rows: 1
@@ -64,10 +76,10 @@ The figures below come from one run of ``make coverage`` over every unit and top
      - 153 of 153 (100%)
      - 68 of 70 (97.1%)
    * - Total
-     - 99.5%
-     - 98.0%
+     - 2055 of 2066 (99.5%)
+     - 862 of 880 (98.0%)
 
-All nine cover properties were hit, the fewest being ``c_head_abort`` in the ingress checker (31 hits) and ``c_walk_done`` in the timeout checker (43).
+The run took 70 minutes with ``COVERAGE_JOBS=3`` on the 8-core machine while other jobs kept its load average between 20 and 40. The first phase took 55 minutes, nearly all of it compiling the two top-level models (29 minutes for the requester and 51 for the bridge, sharing the three jobs with the unit benches), and the second took 15, the longest target being ``test_review`` at 8 minutes. The processes of the run used 69 minutes of CPU time in all. On an idle machine we expect the compile of the bridge model followed by the longest top-level test to set the time, but we have not timed it there.
 
 Exclusions
 ----------
@@ -95,7 +107,7 @@ We never exclude code only because no test reaches it. Such code stays in the fi
 Code not reached
 ----------------
 
-These are the arms that no unit test reached, with the stimulus that would reach each one.
+These are the lines and branches that no test reached, with the stimulus that would reach each one.
 
 .. list-table::
    :header-rows: 1
@@ -104,8 +116,8 @@ These are the arms that no unit test reached, with the stimulus that would reach
      - Stimulus that reaches it
    * - ``atl_fifo_ram`` and ``atl_link_rxq``, refill of the second output stage
      - Fill the FIFO, hold ready low until both output stages hold data, then pop one entry in the cycle a RAM read returns.
-   * - ``atl_health``, ``default`` of the command decode
-     - A health command with the unused kind code 3.
+   * - ``atl_fifo``, the hold arm of the storage write
+     - A cycle in which the gated storage clock runs without a push. The gate enable is the push itself, so the arm may be unreachable.
    * - ``atl_health``, ``drain_limit`` when ``drain_timeout_ticks`` is 0
      - Start a drain with the drain timeout set to 0.
    * - ``atl_health``, a drain slot waiting in ``DRAIN_WALK_REQ`` or ``DRAIN_RELEASED`` while another slot is served
@@ -118,8 +130,10 @@ These are the arms that no unit test reached, with the stimulus that would reach
      - Only built with one slot group, which no test build uses.
    * - ``atl_link_pwr``, quiet counter saturated
      - More than 65,535 quiet cycles in the run state without entering low power.
-   * - ``atl_ort``, abort code of a PENDING entry and of a timeout abort
-     - In the unit test, a destination walk over a PENDING entry and a timeout abort. The top-level tests reach both.
+   * - ``atl_ort``, ``abort_code`` arms for a PENDING entry and for a timeout abort
+     - The top-level tests check completions with NOT_SENT and READ_TIMEOUT, yet Verilator counts neither arm of this function as taken. We have not found out why.
+   * - ``atl_regs``, counter saturation and a ``HEALTH_THRESH`` write with one byte strobe
+     - A counter driven past 2^32 - 1 (or preset near it), and APB writes to ``HEALTH_THRESH`` with PSTRB 4'b0001 and 4'b0010.
    * - ``atl_timeout_timebase``, an epoch of 0 ticks
      - A class programmed with 0 epoch ticks.
    * - Hold arms of gated registers: ``prio_any_q`` in ``atl_rob_list``, ``bank_flags`` in ``atl_timeout``, ``waits_q`` in ``atl_completer_drain``
@@ -128,4 +142,4 @@ These are the arms that no unit test reached, with the stimulus that would reach
 Running
 -------
 
-``make coverage`` prints one table per unit, one line per cover point and a last line such as ``coverage: lines 95.2% branches 93.8%``. The report is kept in ``build/coverage/report.txt``. ``make coverage_missed`` lists every line and branch that no test reached, with its source text, from the data of the last run.
+``make coverage`` prints one line per model and test target with its time, then one table row per unit, one line per cover point and a last line such as ``coverage: lines 95.2% branches 93.8% cover points 26 of 26``. The report is kept in ``build/coverage/report.txt``. To see which lines and branches were missed, run ``verilator_coverage --annotate build/coverage/annotated build/coverage/data/*/*.dat`` from the top of the repository.
