@@ -77,7 +77,6 @@ module atl_core #(
   atl_hlookup_if hl_map ();
   atl_hlookup_if hl_alloc ();
   atl_hlookup_if hl_tx ();
-  atl_hlookup_if hl_spare ();
   atl_walk_if walk ();
   atl_strike_if strike ();
   atl_drain_if drain ();
@@ -97,11 +96,9 @@ module atl_core #(
   atl_pkg::atl_evt_t evt_link;
 
   logic [1:0] log_lost;
+  logic drain_dropped;
   logic [TAG_COUNT_W-1:0] tags_free;
   logic [TAG_COUNT_W-1:0] tags_quarantined;
-
-  // The health manager's fourth read port is not needed in this block
-  assign hl_spare.dest = '0;
 
   atl_ingress u_ingress (
       .clk     (clk),
@@ -187,21 +184,21 @@ module atl_core #(
   );
 
   atl_health u_health (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .cfg     (cfg),
-      .strike  (strike),
-      .walk    (walk),
-      .lookup0 (hl_map),
-      .lookup1 (hl_alloc),
-      .lookup2 (hl_tx),
-      .lookup3 (hl_spare),
-      .hcmd    (hcmd),
-      .drain   (drain),
-      .timebase(timebase),
-      .log     (log_health),
-      .pwr     (pwr),
-      .evt     (evt_health)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .strike       (strike),
+      .walk         (walk),
+      .lookup0      (hl_map),
+      .lookup1      (hl_alloc),
+      .lookup2      (hl_tx),
+      .hcmd         (hcmd),
+      .drain        (drain),
+      .timebase     (timebase),
+      .log          (log_health),
+      .pwr          (pwr),
+      .evt          (evt_health),
+      .drain_dropped(drain_dropped)
   );
 
   atl_link #(
@@ -274,6 +271,7 @@ module atl_core #(
       .evt_health      (evt_health),
       .evt_link        (evt_link),
       .evt_completer   (evt_completer),
+      .drain_dropped   (drain_dropped),
       .irq             (irq)
   );
 
