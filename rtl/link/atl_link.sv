@@ -83,6 +83,9 @@ module atl_link #(
   assign tl_tx_d_valid = tx_d_valid_q & rst_n;
   assign tl_tx_h_valid = tx_h_valid_q & rst_n;
 
+  // TX takes the registered ready. It differs from tl_ready only in the first
+  // cycle of a reset, whose effects the reset clears, and it keeps rst_n off the
+  // lane readies that decide the ingress send and its write-buffer read.
   atl_link_tx #(
       .HAS_COMPLETER(HAS_COMPLETER),
       .CREDIT_W     (TX_CREDIT_W),
@@ -90,7 +93,7 @@ module atl_link #(
   ) u_tx (
       .clk             (clk),
       .rst_n           (rst_n),
-      .tl_ready        (tl_ready),
+      .tl_ready        (ready_q),
       .block           (lp_block),
       .req_hdr         (req_hdr),
       .req_data        (req_data),
