@@ -1,28 +1,34 @@
 // Bound checker of atl_completer: AXI master handshakes, one response per
 // request, and drain answers only after the responses they wait for
-module atl_completer_chk (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         lp_block,
-    input logic         inb_valid,
-    input logic         inb_ready,
-    input logic         inb_sop,
-    input logic [127:0] inb_hdr,
-    input logic         cpl_valid,
-    input logic         cpl_ready,
-    input logic         cpl_sop,
-    input logic [127:0] cpl_hdr,
-    input logic         arvalid,
-    input logic         arready,
-    input logic [ 85:0] ar_payload,
-    input logic         awvalid,
-    input logic         awready,
-    input logic [ 85:0] aw_payload,
-    input logic         wvalid,
-    input logic         wready,
-    input logic [576:0] w_payload,
-    input logic         rready,
-    input logic         bready
+module atl_completer_chk #(
+    parameter  int unsigned NUM_SLOTS = atl_pkg::NUM_CPL_SLOTS,
+    localparam int unsigned SLOT_W    = $clog2(NUM_SLOTS)
+) (
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic                 lp_block,
+    input logic                 inb_valid,
+    input logic                 inb_ready,
+    input logic                 inb_sop,
+    input logic [        127:0] inb_hdr,
+    input logic                 cpl_valid,
+    input logic                 cpl_ready,
+    input logic                 cpl_sop,
+    input logic [        127:0] cpl_hdr,
+    input logic                 arvalid,
+    input logic                 arready,
+    input logic [         85:0] ar_payload,
+    input logic                 awvalid,
+    input logic                 awready,
+    input logic [         85:0] aw_payload,
+    input logic                 wvalid,
+    input logic                 wready,
+    input logic [        576:0] w_payload,
+    input logic                 rready,
+    input logic                 bready,
+    input logic [NUM_SLOTS-1:0] busy,
+    input logic [   SLOT_W-1:0] free_slot,
+    input logic                 free_found
 );
 
   import atl_pkg::*;
@@ -163,9 +169,15 @@ module atl_completer_chk (
   a_no_start_while_blocked :
   assert property (@(posedge clk) disable iff (!rst_n) lp_block |-> !(req_in || marker_in));
 
+  // The slot held for the next allocation is idle
+  a_free_slot_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) free_found |-> !busy[free_slot]);
+
 endmodule
 
-bind atl_completer atl_completer_chk u_completer_chk (
+bind atl_completer atl_completer_chk #(
+    .NUM_SLOTS(NUM_SLOTS)
+) u_completer_chk (
     .clk       (clk),
     .rst_n     (rst_n),
     .lp_block  (pwr.lp_block),
@@ -187,5 +199,8 @@ bind atl_completer atl_completer_chk u_completer_chk (
     .wready    (m_axi.wready),
     .w_payload ({m_axi.wdata, m_axi.wstrb, m_axi.wlast}),
     .rready    (m_axi.rready),
-    .bready    (m_axi.bready)
+    .bready    (m_axi.bready),
+    .busy      (busy),
+    .free_slot (free_slot),
+    .free_found(free_found)
 );

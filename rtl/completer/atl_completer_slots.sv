@@ -55,15 +55,33 @@ module atl_completer_slots #(
   logic        [    LEN_W-1:0] slot_beat  [NUM_SLOTS];
   rsp_status_e                 slot_status[NUM_SLOTS];
 
-  // Free slot, lowest index first
+  // Free slot, picked a cycle ahead
+  //
+  // The slot for the next allocation is held in a register, so the slot
+  // decoders and the timer and drain writes start from a flop rather than from
+  // a search over every slot. The search skips the held slot, and only an
+  // allocation makes a slot busy, so its pick is still free in the next cycle.
+  logic        [   SLOT_W-1:0] next_slot;
+  logic                        next_found;
+
   always_comb begin
-    free_slot  = '0;
-    free_found = 1'b0;
+    next_slot  = '0;
+    next_found = 1'b0;
     for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (!busy[s]) begin
-        free_slot  = SLOT_W'(s);
-        free_found = 1'b1;
+      if (!busy[s] && !(free_found && (free_slot == SLOT_W'(s)))) begin
+        next_slot  = SLOT_W'(s);
+        next_found = 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_slot  <= '0;
+      free_found <= 1'b1;
+    end else if (alloc || !free_found) begin
+      free_slot  <= next_slot;
+      free_found <= next_found;
     end
   end
 
