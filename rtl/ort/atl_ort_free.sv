@@ -28,20 +28,33 @@ module atl_ort_free #(
   localparam int unsigned COUNT_W = TAG_W + 1;
   localparam int unsigned FIFO_COUNT_W = $clog2(NUM_TAGS + 3);
 
-  function automatic logic [SLOT_W-1:0] first_slot(input logic [GROUP_TAGS-1:0] bits);
-    first_slot = '0;
-    for (int i = GROUP_TAGS - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        first_slot = SLOT_W'(i);
+  // Lowest set bit as a one-hot vector, each bit against an OR of the bits below it
+  function automatic logic [GROUP_TAGS-1:0] lowest_slot(input logic [GROUP_TAGS-1:0] bits);
+    for (int i = 0; i < GROUP_TAGS; i++) begin
+      lowest_slot[i] = bits[i] && !(|(bits & ((GROUP_TAGS'(1) << i) - 1'b1)));
+    end
+  endfunction
+
+  function automatic logic [NUM_GROUPS-1:0] lowest_group(input logic [NUM_GROUPS-1:0] bits);
+    for (int i = 0; i < NUM_GROUPS; i++) begin
+      lowest_group[i] = bits[i] && !(|(bits & ((NUM_GROUPS'(1) << i) - 1'b1)));
+    end
+  endfunction
+
+  function automatic logic [SLOT_W-1:0] slot_index(input logic [GROUP_TAGS-1:0] onehot);
+    slot_index = '0;
+    for (int i = 0; i < GROUP_TAGS; i++) begin
+      if (onehot[i]) begin
+        slot_index |= SLOT_W'(i);
       end
     end
   endfunction
 
-  function automatic logic [GROUP_W-1:0] first_group(input logic [NUM_GROUPS-1:0] bits);
-    first_group = '0;
-    for (int i = NUM_GROUPS - 1; i >= 0; i--) begin
-      if (bits[i]) begin
-        first_group = GROUP_W'(i);
+  function automatic logic [GROUP_W-1:0] group_index(input logic [NUM_GROUPS-1:0] onehot);
+    group_index = '0;
+    for (int i = 0; i < NUM_GROUPS; i++) begin
+      if (onehot[i]) begin
+        group_index |= GROUP_W'(i);
       end
     end
   endfunction
@@ -62,13 +75,19 @@ module atl_ort_free #(
   end
 
   // Round-robin pick, over groups of tags and first set bit inside the group
+  //
+  // The pick stays one-hot up to the clear of the pending set, because an
+  // encode to a tag and a decode back made the loop through pending_q miss the
+  // clock. The binary tag is only built for the FIFO and the group pointer.
   logic [NUM_GROUPS-1:0] group_any;
   logic [NUM_GROUPS-1:0] group_upper;
   logic [NUM_GROUPS-1:0] group_lower_mask;
+  logic [NUM_GROUPS-1:0] group_pick;
   logic [   GROUP_W-1:0] group_ptr_q;
   logic [   GROUP_W-1:0] pick_group;
-  logic [    SLOT_W-1:0] pick_slot;
   logic [GROUP_TAGS-1:0] group_bits;
+  logic [GROUP_TAGS-1:0] slot_pick;
+  logic                  push_take;
   logic                  fifo_in_ready;
 
   for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_group
@@ -77,19 +96,33 @@ module atl_ort_free #(
 
   assign group_lower_mask = (NUM_GROUPS'(1) << group_ptr_q) - 1'b1;
   assign group_upper      = group_any & ~group_lower_mask;
+  assign group_pick       = (|group_upper) ? lowest_group(group_upper) : lowest_group(group_any);
 
-  assign pick_group       = (|group_upper) ? first_group(group_upper) : first_group(group_any);
-  assign group_bits       = pending_q[pick_group*GROUP_TAGS+:GROUP_TAGS];
-  assign pick_slot        = first_slot(group_bits);
+  always_comb begin
+    group_bits = '0;
+    for (int group = 0; group < NUM_GROUPS; group++) begin
+      if (group_pick[group]) begin
+        group_bits |= pending_q[group*GROUP_TAGS+:GROUP_TAGS];
+      end
+    end
+  end
 
-  assign push_valid       = |group_any;
-  assign push_tag         = TAG_W'(pick_group) * TAG_W'(GROUP_TAGS) + TAG_W'(pick_slot);
+  assign slot_pick  = lowest_slot(group_bits);
+  assign pick_group = group_index(group_pick);
 
-  assign pending_clear    = (push_valid && fifo_in_ready) ? (NUM_TAGS'(1) << push_tag) : '0;
+  assign push_valid = |group_any;
+  assign push_tag   = TAG_W'(pick_group) * TAG_W'(GROUP_TAGS) + TAG_W'(slot_index(slot_pick));
+  assign push_take  = push_valid && fifo_in_ready;
+
+  for (genvar group = 0; group < NUM_GROUPS; group++) begin : g_clear
+    assign pending_clear[group*GROUP_TAGS+:GROUP_TAGS] =
+        (push_take && group_pick[group]) ? slot_pick : '0;
+  end
+
   // Enable from the release valids, not from the decoded set. Synthesis cannot
   // see that a decoded tag is never zero and built a 512-input OR on the late
   // release path.
-  assign pending_we       = (|release_valid) || push_valid;
+  assign pending_we = (|release_valid) || push_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -99,7 +132,7 @@ module atl_ort_free #(
       if (pending_we) begin
         pending_q <= (pending_q & ~pending_clear) | pending_set;
       end
-      if (push_valid && fifo_in_ready) begin
+      if (push_take) begin
         group_ptr_q <= (pick_group == GROUP_W'(NUM_GROUPS - 1)) ? '0 : pick_group + 1'b1;
       end
     end
