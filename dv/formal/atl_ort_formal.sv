@@ -303,7 +303,8 @@ module atl_ort_formal #(
   end
 
   // Free-list contents: release set, the tags the reset counter has not handed out yet,
-  // and the FIFO (RAM words between the pointers, the read in flight and the output stage)
+  // the FIFO (RAM words between the pointers, the read in flight and the output stage)
+  // and the head register
   localparam int unsigned FIFO_CNT_W = $clog2(NUM_TAGS + 3);
 
   logic [  NUM_TAGS-1:0][TAG_W-1:0] ram_word;
@@ -331,6 +332,7 @@ module atl_ort_formal #(
     in_fifo |= decode(u_ort.u_free.u_fifo.rd_pending, u_ort.u_free.u_fifo.ram_rd_data);
     in_fifo |= decode(u_ort.u_free.u_fifo.stage_valid[0], u_ort.u_free.u_fifo.stage_data[0]);
     in_fifo |= decode(u_ort.u_free.u_fifo.stage_valid[1], u_ort.u_free.u_fifo.stage_data[1]);
+    in_fifo |= decode(u_ort.u_free.head_valid, u_ort.u_free.head_tag);
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
       in_counter[tag] = (TAG_W + 1)'(tag) >= u_ort.u_free.init_count_q;
     end
@@ -393,6 +395,8 @@ module atl_ort_formal #(
       l_return : assert (u_ort.ret_busy_q == returning_q);
       l_quarantine_count : assert (32'(tags_quarantined) == $countones(quarantined_q));
       l_init_count : assert (u_ort.u_free.init_count_q <= (TAG_W + 1)'(NUM_TAGS));
+      l_init_flag :
+      assert (u_ort.u_free.init_active == (u_ort.u_free.init_count_q != (TAG_W + 1)'(NUM_TAGS)));
       l_ram_count :
       assert (ram_count <= FIFO_CNT_W'(NUM_TAGS) && wr_ptr == TAG_W'(rd_ptr + TAG_W'(ram_count)));
       l_stage : assert (u_ort.u_free.u_fifo.stage_valid[0] || !u_ort.u_free.u_fifo.stage_valid[1]);
@@ -403,7 +407,7 @@ module atl_ort_formal #(
       l_free_parts :
       assert (32'(NUM_TAGS) - 32'(u_ort.u_free.init_count_q) + 32'(ram_count) + $countones(
           u_ort.u_free.u_fifo.stage_valid
-      ) + 32'(u_ort.u_free.u_fifo.rd_pending) + $countones(
+      ) + 32'(u_ort.u_free.u_fifo.rd_pending) + 32'(u_ort.u_free.head_valid) + $countones(
           u_ort.u_free.pending_q
       ) == $countones(
           listed_q

@@ -1,5 +1,6 @@
-// Tag free list: release set, round-robin push into a RAM FIFO, and the
-// reset-time counter that hands out every tag once before the FIFO is used.
+// Tag free list: release set, round-robin push into a RAM FIFO, the
+// reset-time counter that hands out every tag once before the FIFO is used,
+// and a head register in front of both.
 // Several tags can become idle in one cycle, so releases first set a bit per
 // tag; one set bit per cycle is then pushed into the FIFO.
 module atl_ort_free #(
@@ -147,8 +148,9 @@ module atl_ort_free #(
   logic                    fifo_out_valid;
   logic [       TAG_W-1:0] fifo_out_tag;
   logic [FIFO_COUNT_W-1:0] fifo_count;
+  logic                    head_load;
 
-  assign init_active = (init_count_q != COUNT_W'(NUM_TAGS));
+  assign head_load = pop || !head_valid;
 
   atl_fifo_ram #(
       .DEPTH(NUM_TAGS),
@@ -160,23 +162,37 @@ module atl_ort_free #(
       .in_ready (fifo_in_ready),
       .in_data  (push_tag),
       .out_valid(fifo_out_valid),
-      .out_ready(pop && !init_active),
+      .out_ready(head_load && !init_active),
       .out_data (fifo_out_tag),
       .count    (fifo_count)
   );
 
+  // Head register
+  //
+  // The head tag selects the generation read and feeds allocation across the
+  // block, so it comes straight from flops rather than from a select between
+  // the counter and the FIFO. Reset leaves tag 0 in the head and the counter
+  // at 1. The init flag has a flop of its own for the same reason.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      init_count_q <= '0;
-    end else if (pop && init_active) begin
-      init_count_q <= init_count_q + 1'b1;
+      init_count_q <= COUNT_W'(1);
+      init_active  <= 1'b1;
+      head_valid   <= 1'b1;
+      head_tag     <= '0;
+    end else if (head_load) begin
+      head_valid <= init_active || fifo_out_valid;
+      if (init_active) begin
+        init_count_q <= init_count_q + 1'b1;
+        init_active  <= (init_count_q != COUNT_W'(NUM_TAGS - 1));
+        head_tag     <= init_count_q[TAG_W-1:0];
+      end else if (fifo_out_valid) begin
+        head_tag <= fifo_out_tag;
+      end
     end
   end
 
-  assign head_valid = init_active || fifo_out_valid;
-  assign head_tag   = init_active ? init_count_q[TAG_W-1:0] : fifo_out_tag;
-
   // Tags ready to hand out, for status only
-  assign free_count = (COUNT_W'(NUM_TAGS) - init_count_q) + COUNT_W'(fifo_count);
+  assign free_count = (COUNT_W'(NUM_TAGS) - init_count_q) + COUNT_W'(fifo_count) +
+      COUNT_W'(head_valid);
 
 endmodule
