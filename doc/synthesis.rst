@@ -81,21 +81,21 @@ the more pessimistic of the two. Neither replaces a timed layout.
      - Worst slack by report_checks (ps)
      - Total negative slack (ps)
    * - requester
-     - 410,945
-     - 65,824
-     - 78,977
+     - 407,962
+     - 65,835
+     - 78,775
      - 241
-     - +45
-     - -161.6
-     - -22,332
+     - +34
+     - -57.1
+     - -790
    * - bridge
-     - 526,567
-     - 92,911
-     - 100,849
+     - 528,869
+     - 93,057
+     - 100,629
      - 293
-     - +23
-     - -197.7
-     - -34,787
+     - +46
+     - -400.2
+     - -107,236
 
 By the layout estimate the latest path of both builds is an APB read, from
 ``apb_paddr`` or a register select flop to ``apb_prdata``. That path has only
@@ -154,7 +154,9 @@ Paths restructured for timing
 -----------------------------
 
 These structures were changed in the RTL because they missed the clock at
-full size. Keep them in mind when editing the logic around them.
+full size. Keep them in mind when editing the logic around them. Each slack
+in the table is the ``report_checks`` figure of the ``make synth`` flow on the
+RTL before the change.
 
 .. list-table::
    :header-rows: 1
@@ -183,18 +185,45 @@ full size. Keep them in mind when editing the logic around them.
      - The write enable comes from the five release valids instead of an OR
        over the 512 decoded bits. The path starts at ``rst_n``, which gates
        ready signals upstream, and was at -152 ps.
+   * - ``rst_n`` through the link's TX lane readies to the ingress send, the
+       write-data buffer's read enable and hold row, the free list's pending
+       set and the table's link state
+     - ``atl_link``
+     - The TX side takes the registered ready (``ready_q``) in place of
+       ``tl_ready``. The two differ only in the first cycle of a reset, whose
+       effects the reset clears, and ``tl_ready`` at the port is still low in
+       reset. It was at -197.7 ps (bridge) and -120.6 ps (requester).
+   * - Free-slot search to the completer's timer stamps and drain sources
+     - ``atl_completer_slots``
+     - The slot for the next allocation is picked a cycle ahead and held in a
+       register. The search skips the held slot, so its pick is still idle
+       when it is used. It was at -76.8 ps.
+   * - Round-robin pick to the clear of the free list's pending set
+     - ``atl_ort_free``
+     - The pick stays one-hot up to the clear, without the encode to a tag
+       and the decode back. It was at -21.8 ps in the requester build.
+   * - Free-list head to allocation, the generation read and the timeout
+       engine
+     - ``atl_ort_free``
+     - The head tag and its valid come from a head register in front of the
+       reset-time counter and the FIFO, and the init flag has a flop of its
+       own. The select between the counter and the FIFO drove the head tag
+       from a single small gate and was at -162.9 ps (requester) and -121.5
+       ps (bridge) into the ingress pipeline.
 
-After these changes the completer's AR and AW queue entries are at +32 ps by
-``report_checks``. The free list's pending set is at +207 ps in the requester
-build and is not among the 500 worst endpoints of the bridge build (+163 ps
-and better). Note that the pending-set path had already met the layout
-estimate before its change, because the estimate starts port paths after the
-input buffer and the clock tree rather than at the full 1,200 ps.
+After these changes no path from ``rst_n`` and none into the write-data
+buffer, the completer or the free list's pending set is among the failing
+endpoints of either build. Note that the ``rst_n`` paths had already met the
+layout estimate, because the estimate starts port paths after the input
+buffer and the clock tree rather than at the full 1,200 ps.
 
 Remaining paths
 ---------------
 
-Both builds meet the clock by the layout estimate. By ``report_checks`` three path groups still miss. They may close after placement and repair, but they are structures that we should fix in the RTL before layout. The register block's log-drop count, which missed by 40.4 ps in an earlier run, now counts a cycle late and is no longer among them.
+Both builds meet the clock by the layout estimate. By ``report_checks`` the
+requester build misses on one path group and the bridge build on three, and
+every one of them starts at the allocation stage of the ingress pipeline
+(``u_ingress.u_pipe.s3``).
 
 .. list-table::
    :header-rows: 1
@@ -204,23 +233,42 @@ Both builds meet the clock by the layout estimate. By ``report_checks`` three pa
      - Slack (ps)
      - RTL
      - Suggested change
-   * - ``u_ingress.u_pipe.s3`` (requester), ``u_ort.u_free.init_count_q`` (bridge, earlier run)
+   * - ``u_ingress.u_pipe.s3``
      - ``u_timeout.expired_q``
-     - -161.6
-     - ``rtl/timeout/atl_timeout.sv``. An allocation reaches the expired-map update in the same cycle through the table's live vector and the forwarding of the timer write.
-     - Register the tag-state inputs of the expired-map update, and keep the free list's init flag in a flop of its own
-   * - ``rst_n``
-     - ``u_ingress.u_wbuf.u_data`` macro read-hold row (bridge)
-     - -197.7
-     - ``rtl/ingress/atl_ingress_wbuf.sv`` and ``rtl/common/atl_ram_1r1w.sv``. ``rst_n`` gates WREADY, and the W handshake then reaches the write-data buffer's read enable and its hold row within the cycle.
-     - Take the buffer's read decision from registered state only
-   * - ``rst_n``
-     - ``u_ort.u_free.pending_q`` (bridge)
-     - -118.6
-     - ``rtl/ort/atl_ort_free.sv``. ``rst_n`` gates ready signals upstream, and release events reach the pending set in the same cycle.
-     - Register the release events before the pending set
+     - -57.1 (requester), -400.2 (bridge)
+     - ``rtl/timeout/atl_timeout.sv``. An allocation reaches the expired-map
+       update in the same cycle through the table's live vector and the
+       forwarding of the timer write.
+     - Register the tag-state inputs of the expired-map update
+   * - ``u_ingress.u_pipe.s3`` (bridge)
+     - ``u_ort.u_free.u_fifo.ram_count``
+     - -176.6
+     - ``rtl/ingress/atl_ingress_pipe.sv``, ``rtl/ort/atl_ort_free.sv``. The
+       allocation decision pops the free list's head, which reloads from the
+       FIFO and moves its read pointer and count in the same cycle.
+     - Take the allocation-time health state from a registered lookup (see
+       below)
+   * - ``u_ingress.u_pipe.s3`` (bridge)
+     - ``u_ingress.u_pipe.s1``
+     - -33.0
+     - ``rtl/ingress/atl_ingress_pipe.sv``. The stall of the allocation stage
+       reaches the earlier stages.
+     - As above
 
-``rst_n`` has the full 1,200 ps input budget in the constraints, as any other input, although in the SoC it comes from a reset synchronizer flop. Two of the three groups start there.
+In the bridge build all three start at a destination bit of ``s3``. It
+selects the health manager's 1,024-way state read for the allocation-time
+check, and in this netlist one small inverter drives that whole select net
+(about 740 ps) before the allocation decision fans out to the table, the free
+list and the timeout engine. The same path met the clock in an earlier run of
+the bridge build, in which the free list had no head register, so the figure
+moves with the sizing of a few large nets. Repair before ``report_checks``
+would size them, but the change that removes the path is to read the health
+state for allocation one stage earlier and register it. That needs a way to
+catch a state change in the cycle between the read and the allocation, so it
+changes the health lookup interface and is not done yet.
+
+``rst_n`` has the full 1,200 ps input budget in the constraints, as any other
+input, although in the SoC it comes from a reset synchronizer flop.
 
 What was run and what was not
 -----------------------------
