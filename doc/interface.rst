@@ -363,7 +363,7 @@ Timeouts
 
 A global timebase ticks every TIMEBASE_DIV cycles, and each traffic class has an epoch of E = EPOCH_TICKS[class] x TIMEBASE_DIV cycles. Its timeout is T = 32E. A request that gets no response completes with an error between T and 1.25T after it was allocated, provided the master accepts responses. E must be at least 105 cycles, so the smallest T is 3,360 cycles (about 10 us at 333 MHz), and the largest programmable T is about 1 s at TIMEBASE_DIV = 65,535 with a suitable EPOCH_TICKS. Changing TIMEBASE_DIV or EPOCH_TICKS while requests are in flight changes their deadlines.
 
-A request that times out before it was sent (no credit or no session) completes with NOT_SENT. One that times out after it was sent completes with READ_TIMEOUT or WRITE_UNKNOWN, adds a strike to its destination and writes an error log record.
+A request that times out before it was sent (no credit or no session) completes with NOT_SENT. One that times out after it was sent completes with READ_TIMEOUT or WRITE_UNKNOWN and adds a strike to its destination. Every timeout abort, sent or not, writes an error log record, which can wait in the table for its context as the Error log section below explains.
 
 Destination health
 ------------------
@@ -372,7 +372,7 @@ Each destination node is HEALTHY, SUSPECT, FAILED or DRAINING and has a 4-bit st
 
 When a destination becomes FAILED, every request it holds completes on AXI: pending requests with NOT_SENT and outstanding ones with DEST_ABORT_READ or DEST_ABORT_WRITE_UNKNOWN (then quarantined). With 512 64 B requests outstanding to it, all complete within 1,500 cycles. New requests to a FAILED or DRAINING destination complete at once with DEST_FAILED. One error log record is written per failure, not one per aborted request.
 
-Software starts a drain on a FAILED destination once its abort walk has finished (the status register shows it). The destination becomes DRAINING and a drain marker is sent behind every earlier request. Up to four drains can be in flight. The drain answer, which the completer sends only after every earlier request from this source has been answered, releases the destination's quarantined tags, and the destination returns to HEALTHY with no strikes once they are all released. A drain that gets no answer within DRAIN_TIMEOUT ticks returns the destination to FAILED, is logged and raises an interrupt. Late responses that arrive while a destination is DRAINING release their own tags as usual. A drain answer is accepted only from the drained destination, with the marker number of a drain in flight and the current session. Any other drain answer, for example one that arrives after its drain timed out, is dropped.
+Software starts a drain on a FAILED destination once its abort walk has finished (the status register shows it). The destination becomes DRAINING and a drain marker is sent behind every earlier request. Up to four drains can be in flight. The drain answer, which the completer sends only after every earlier request from this source has been answered, releases the destination's quarantined tags, and the destination returns to HEALTHY with no strikes once they are all released. A drain that gets no answer within DRAIN_TIMEOUT ticks returns the destination to FAILED, is logged and raises an interrupt. Late responses that arrive while a destination is DRAINING release their own tags as usual. A drain answer is accepted only from the drained destination, with the marker number of a drain in flight and the current session. Any other drain answer, for example one that arrives after its drain timed out, is dropped and counted in CNT_DRAIN_DROPPED.
 
 Completer
 ---------
@@ -416,6 +416,8 @@ Where requests meet
      - The clear wins
    * - One timer word, an allocation and the sweep in the same cycle
      - The sweep sees the new entry
+   * - The error log, a table record and a health manager record
+     - In the same cycle the table's record goes first. A table record that waits for its context can arrive after a health manager record written later.
    * - One map entry, an APB write and a request
      - The request sees the old or the new entry, whichever the pipeline reaches first
 
