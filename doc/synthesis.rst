@@ -81,21 +81,21 @@ the more pessimistic of the two. Neither replaces a timed layout.
      - Worst slack by report_checks (ps)
      - Total negative slack (ps)
    * - requester
-     - 407,962
-     - 65,835
-     - 78,775
+     - 410,294
+     - 66,192
+     - 79,119
      - 241
-     - +34
-     - -57.1
-     - -790
+     - +36
+     - +69.9
+     - 0
    * - bridge
-     - 528,869
-     - 93,057
-     - 100,629
+     - 531,390
+     - 93,414
+     - 101,185
      - 293
-     - +46
-     - -400.2
-     - -107,236
+     - +19
+     - +44.6
+     - 0
 
 By the layout estimate the latest path of both builds is an APB read, from
 ``apb_paddr`` or a register select flop to ``apb_prdata``. That path has only
@@ -210,6 +210,11 @@ RTL before the change.
        own. The select between the counter and the FIFO drove the head tag
        from a single small gate and was at -162.9 ps (requester) and -121.5
        ps (bridge) into the ingress pipeline.
+   * - Allocation to the timeout engine's expired map (``expired_q``)
+     - ``atl_timeout``
+     - The timer forwarding selects are decoded in the read cycle, from a
+       one-hot copy of the write slot. It was at -161.6 ps in the requester
+       build.
 
 After these changes no path from ``rst_n`` and none into the write-data
 buffer, the completer or the free list's pending set is among the failing
@@ -220,52 +225,38 @@ buffer and the clock tree rather than at the full 1,200 ps.
 Remaining paths
 ---------------
 
-Both builds meet the clock by the layout estimate. By ``report_checks`` the
-requester build misses on one path group and the bridge build on three, and
-every one of them starts at the allocation stage of the ingress pipeline
-(``u_ingress.u_pipe.s3``).
+No path misses the clock in either build, by the layout estimate or by
+``report_checks``. The tightest paths by ``report_checks`` are listed below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Start
+   * - Build
+     - Start
      - End
      - Slack (ps)
-     - RTL
-     - Suggested change
-   * - ``u_ingress.u_pipe.s3``
-     - ``u_timeout.expired_q``
-     - -57.1 (requester), -400.2 (bridge)
-     - ``rtl/timeout/atl_timeout.sv``. An allocation reaches the expired-map
-       update in the same cycle through the table's live vector and the
-       forwarding of the timer write.
-     - Register the tag-state inputs of the expired-map update
-   * - ``u_ingress.u_pipe.s3`` (bridge)
-     - ``u_ort.u_free.u_fifo.ram_count``
-     - -176.6
-     - ``rtl/ingress/atl_ingress_pipe.sv``, ``rtl/ort/atl_ort_free.sv``. The
-       allocation decision pops the free list's head, which reloads from the
-       FIFO and moves its read pointer and count in the same cycle.
-     - Take the allocation-time health state from a registered lookup (see
-       below)
-   * - ``u_ingress.u_pipe.s3`` (bridge)
-     - ``u_ingress.u_pipe.s1``
-     - -33.0
-     - ``rtl/ingress/atl_ingress_pipe.sv``. The stall of the allocation stage
-       reaches the earlier stages.
-     - As above
+   * - requester
+     - ``apb_paddr``
+     - ``apb_prdata``
+     - +69.9
+   * - bridge
+     - ``u_completer.u_r_slice.rd_ptr``
+     - ``u_completer.u_lists`` list heads (``head_q``)
+     - +44.6
+   * - bridge
+     - ``apb_paddr``
+     - ``apb_prdata``
+     - +46.8
 
-In the bridge build all three start at a destination bit of ``s3``. It
-selects the health manager's 1,024-way state read for the allocation-time
-check, and in this netlist one small inverter drives that whole select net
-(about 740 ps) before the allocation decision fans out to the table, the free
-list and the timeout engine. The same path met the clock in an earlier run of
-the bridge build, in which the free list had no head register, so the figure
-moves with the sizing of a few large nets. Repair before ``report_checks``
-would size them, but the change that removes the path is to read the health
-state for allocation one stage earlier and register it. That needs a way to
-catch a state change in the cycle between the read and the allocation, so it
-changes the health lookup interface and is not done yet.
+Note that the ``report_checks`` figure moves by a few hundred picoseconds
+with the sizing of a few large nets. Before the timeout engine registered the
+inputs of its expired-map update, a run of the bridge build missed by
+400.2 ps on paths from a destination bit of the allocation stage
+(``u_ingress.u_pipe.s3``). That bit selects the health manager's 1,024-way
+state read for the allocation-time check, and a single small inverter drove
+the whole select net (about 740 ps). If that path comes back, the change that
+removes it is to read the health state for allocation one stage earlier and
+register it, with a way to catch a state change in the cycle between.
 
 ``rst_n`` has the full 1,200 ps input budget in the constraints, as any other
 input, although in the SoC it comes from a reset synchronizer flop.
