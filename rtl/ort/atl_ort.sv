@@ -9,7 +9,8 @@ module atl_ort #(
     // The context struct fixes the ID width; kept so every unit takes the same parameters
     parameter int unsigned ID_W = atl_pkg::AXI_ID_W,
     /* verilator lint_on UNUSEDPARAM */
-    parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST
+    parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST,
+    parameter int unsigned LOG_WAIT_LIMIT = 16
 ) (
     input  logic                                        clk,
     input  logic                                        rst_n,
@@ -356,8 +357,9 @@ module atl_ort #(
   assign strike.strike_dest  = lane_dest;
 
   atl_ort_log #(
-      .NUM_TAGS(NUM_TAGS),
-      .NUM_DEST(NUM_DEST)
+      .NUM_TAGS  (NUM_TAGS),
+      .NUM_DEST  (NUM_DEST),
+      .WAIT_LIMIT(LOG_WAIT_LIMIT)
   ) u_log (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -367,6 +369,7 @@ module atl_ort #(
       .capture_gen  (lane_gen),
       .capture_dest (lane_dest),
       .port_busy    (rsp.ctx_rd_en),
+      .steal        (rsp.ctx_steal),
       .read_en      (log_read_en),
       .read_tag     (log_tag),
       .read_data    (atl_pkg::atl_ctx_t'(ctx_rd_bits)),

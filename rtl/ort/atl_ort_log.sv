@@ -1,11 +1,13 @@
 // Error log records of timeout aborts. Captures from both abort lanes go into
 // an 8-entry queue in capture order, lane 0 first. The oldest entry reads its
 // context (AXI ID and address) in a cycle the matcher leaves the context RAM
-// port idle and leaves as a record one cycle later. While a queued tag sits in
-// the free list, allocation is blocked, because it would overwrite the context.
+// port idle, or takes the port once it has waited WAIT_LIMIT cycles, and leaves
+// as a record one cycle later. While a queued tag sits in the free list,
+// allocation is blocked, because it would overwrite the context.
 module atl_ort_log #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST,
+    parameter int unsigned WAIT_LIMIT = 16,
     localparam int unsigned TAG_W = $clog2(NUM_TAGS),
     localparam int unsigned DEST_W = $clog2(NUM_DEST),
     localparam int unsigned GEN_W = atl_pkg::GEN_W
@@ -18,6 +20,7 @@ module atl_ort_log #(
     input  logic               [      1:0][ GEN_W-1:0] capture_gen,
     input  logic               [      1:0][DEST_W-1:0] capture_dest,
     input  logic                                       port_busy,
+    output logic                                       steal,
     output logic                                       read_en,
     output logic               [TAG_W-1:0]             read_tag,
     /* verilator lint_off UNUSEDSIGNAL */
@@ -78,6 +81,32 @@ module atl_ort_log #(
   assign pop      = (count_q != '0) && !port_busy;
   assign read_en  = pop;
   assign read_tag = entry_q[read_ptr_q].tag;
+
+  // Bounded wait for the port. A response stream with a header every cycle
+  // would keep the oldest entry waiting forever, and with its tag in the free
+  // list that stalls allocation for good. After WAIT_LIMIT cycles of waiting we
+  // raise steal for one cycle, which holds off the matcher, so the port is idle
+  // and the entry pops. steal comes straight from a flop because it gates the
+  // matcher's ready.
+  localparam int unsigned WAIT_W = $clog2(WAIT_LIMIT + 1);
+
+  logic              waiting;
+  logic [WAIT_W-1:0] wait_q;
+  logic              steal_q;
+
+  assign waiting = (count_q != '0) && !pop;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wait_q  <= '0;
+      steal_q <= 1'b0;
+    end else if (waiting || (wait_q != '0) || steal_q) begin
+      wait_q  <= waiting ? wait_q + 1'b1 : '0;
+      steal_q <= waiting && (wait_q == WAIT_W'(WAIT_LIMIT - 1));
+    end
+  end
+
+  assign steal = steal_q;
 
   // Queue entries
   for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry

@@ -1,7 +1,8 @@
 // Response matcher on the VC 1 receive stream. A response reads its tag's
 // context as it arrives, is judged by the table one cycle later, and only a
 // claimed response reaches the reorder buffer, one stage after the verdict.
-// Drain answers go to the health manager and everything else is dropped.
+// Drain answers go to the health manager and everything else is dropped. The
+// stream is taken at one beat per cycle except in a steal cycle of the table.
 module atl_rsp_match #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST,
@@ -42,7 +43,7 @@ module atl_rsp_match #(
                        rx.hdr.dst};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign rx.ready = rst_n;
+  assign rx.ready = rst_n && !rsp.ctx_steal;
   assign accept = rx.valid && rx.ready;
 
   if (TAG_W < HDR_TAG_W) begin : g_range
