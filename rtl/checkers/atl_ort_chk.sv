@@ -2,6 +2,7 @@
 module atl_ort_chk #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned NUM_RELEASE = 5,
+    parameter int unsigned LOG_WAIT_LIMIT = 16,
     localparam int unsigned TAG_W = $clog2(NUM_TAGS),
     localparam int unsigned TOKEN_W = TAG_W + 1,
     localparam int unsigned GEN_W = atl_pkg::GEN_W
@@ -40,6 +41,7 @@ module atl_ort_chk #(
     input logic                 [            1:0][  TAG_W-1:0] capture_tag,
     input logic                 [            1:0]              log_lost,
     input logic                                                port_busy,
+    input logic                                                log_steal,
     input logic                                                log_read_en,
     input logic                 [      TAG_W-1:0]              log_read_tag,
     input logic                                                log_valid,
@@ -253,6 +255,40 @@ module atl_ort_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
                    shadow_count_q != '0 && !port_busy |-> log_read_en);
 
+  // Bounded wait of the oldest record, counted from the shadow queue. The
+  // slack of two cycles leaves room for the steal flop without hiding a hang.
+  localparam int unsigned LOG_WAIT_SLACK = 2;
+  localparam int unsigned HEAD_WAIT_W = $clog2(LOG_WAIT_LIMIT + LOG_WAIT_SLACK + 2);
+
+  logic [HEAD_WAIT_W-1:0] head_wait_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_wait_q <= '0;
+    end else if (shadow_count_q != '0 && !log_read_en) begin
+      if (head_wait_q != '1) begin
+        head_wait_q <= head_wait_q + 1'b1;
+      end
+    end else begin
+      head_wait_q <= '0;
+    end
+  end
+
+  a_log_wait_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   head_wait_q <= HEAD_WAIT_W'(LOG_WAIT_LIMIT + LOG_WAIT_SLACK))
+  else $error("log record waited %0d cycles for the context port", head_wait_q);
+  a_log_steal_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) log_steal |-> !port_busy && log_read_en);
+  a_log_steal_after_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+                   log_steal |-> head_wait_q == HEAD_WAIT_W'(LOG_WAIT_LIMIT));
+  a_log_steal_single :
+  assert property (@(posedge clk) disable iff (!rst_n) log_steal |=> !log_steal);
+
+  c_log_steal :
+  cover property (@(posedge clk) disable iff (!rst_n) log_steal);
+
   a_log_record :
   assert property (@(posedge clk) disable iff (!rst_n)
                    log_read_en |=> log_valid && log_tag == atl_pkg::TAG_W'($past(log_read_tag)));
@@ -279,7 +315,8 @@ module atl_ort_chk #(
 endmodule
 
 bind atl_ort atl_ort_chk #(
-    .NUM_TAGS(NUM_TAGS)
+    .NUM_TAGS      (NUM_TAGS),
+    .LOG_WAIT_LIMIT(LOG_WAIT_LIMIT)
 ) u_ort_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -315,6 +352,7 @@ bind atl_ort atl_ort_chk #(
     .capture_tag     (lane_tag),
     .log_lost        (log_lost),
     .port_busy       (rsp.ctx_rd_en),
+    .log_steal       (rsp.ctx_steal),
     .log_read_en     (log_read_en),
     .log_read_tag    (log_tag),
     .log_valid       (log.valid),

@@ -7,6 +7,7 @@ module atl_rsp_match_chk #(
     input logic                            clk,
     input logic                            rst_n,
     input logic                            rx_ready,
+    input logic                            ctx_steal,
     input logic                            evt_valid,
     input logic              [  TAG_W-1:0] evt_tag,
     input atl_pkg::verdict_e               verdict,
@@ -37,8 +38,9 @@ module atl_rsp_match_chk #(
     end
   end
 
-  a_ready_full_rate :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_ready);
+  // Full rate except in a steal cycle of the table
+  a_ready_unless_steal :
+  assert property (@(posedge clk) disable iff (!rst_n) rx_ready == !ctx_steal);
 
   a_rob_claimed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -62,6 +64,7 @@ bind atl_rsp_match atl_rsp_match_chk #(
     .clk      (clk),
     .rst_n    (rst_n),
     .rx_ready (rx.ready),
+    .ctx_steal(rsp.ctx_steal),
     .evt_valid(rsp.evt_valid),
     .evt_tag  (rsp.evt_tag),
     .verdict  (rsp.verdict),
