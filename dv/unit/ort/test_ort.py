@@ -41,6 +41,7 @@ def unpack(value, fields):
 
 
 LOG_QUEUE_DEPTH = 8
+LOG_WAIT_LIMIT = 16
 LOG_FIELDS = [("code", 4), ("tag", 9), ("gen", 4), ("dest", 10), ("id", 8), ("addr", 64)]
 
 
@@ -75,6 +76,11 @@ class Table:
         self.reset_order = list(range(n))
         self.log_queue = []
         self.log_out = None
+        self.log_wait = 0
+
+    def steal_due(self):
+        """True in a cycle where the oldest record has waited its limit and takes the port."""
+        return len(self.log_queue) > 0 and self.log_wait >= LOG_WAIT_LIMIT
 
     def queued_tags(self):
         return {record[1] for record in self.log_queue}
@@ -110,6 +116,7 @@ class Table:
         start = list(self.state)
         new = list(self.state)
         log_waiting = len(self.log_queue) > 0
+        assert not (self.steal_due() and port_busy), "port taken by the matcher in a steal cycle"
 
         # Send, discard and head abort
         tx = inp.get("tx")
@@ -170,11 +177,15 @@ class Table:
 
         # Log record: the oldest queued record reads its context in a cycle the
         # matcher leaves the port alone, and comes out one cycle later. A record
-        # queued in this cycle is not read before the next one.
+        # queued in this cycle is not read before the next one. After waiting
+        # LOG_WAIT_LIMIT cycles it stalls the matcher for one cycle and reads.
         out["log"] = self.log_out
         self.log_out = None
         if log_waiting and not port_busy:
             self.log_out = self.log_queue.pop(0)
+            self.log_wait = 0
+        elif log_waiting:
+            self.log_wait += 1
 
         # Allocation and return done
         alloc = inp.get("alloc")
@@ -402,9 +413,10 @@ class Bench:
                 msg = self.make_message()
             for index, data in enumerate(msg["data"]):
                 self.beats.append((msg, index))
+        ready = self.check_ready()
         accepted_beat = None
         if self.beats and self.rng.random() < rates.get("beat", 0.9):
-            msg, index = self.beats.pop(0)
+            msg, index = self.beats[0]
             last = index == msg["beats_m1"]
             d.rx_valid.value = 1
             d.rx_sop.value = int(index == 0)
@@ -413,7 +425,11 @@ class Bench:
             d.rx_hdr.value = header(msg["mtype"], msg["tag"], msg["gen"], msg["session"],
                                     msg["src"], msg["len"], msg["status"], msg["marker"])
             d.rx_data.value = msg["data"][index]
-            accepted_beat = (msg, index)
+            if ready:
+                self.beats.pop(0)
+                accepted_beat = (msg, index)
+            else:
+                self.hit("beat_held")
         in_range = lambda msg: msg["tag"] < self.num_tags
         is_rsp = lambda msg: msg["mtype"] in (MSG_RD_RSP, MSG_WR_RSP) and in_range(msg)
         port_busy = accepted_beat is not None and accepted_beat[1] == 0 and \
@@ -472,19 +488,26 @@ class Bench:
             self.queue.pop(0)
         self.cycle += 1
 
-    async def directed_step(self, alloc=None, tx=None, lanes=(None, None), beat=None, ret=None):
+    async def directed_step(self, alloc=None, tx=None, lanes=(None, None), beat=None, ret=None,
+                            alloc_if_free=False):
         """One cycle with the given events, checked against the model like a random cycle.
 
         alloc is a context to allocate on the free-list head, tx a (tag, abort) pair for the
         request queue head, lanes two (tag, kind, write, dest) events or None, and beat a
-        one-beat message for the receive stream.
+        one-beat message for the receive stream. With alloc_if_free the allocation is made
+        only if the free list offers a tag. The result tells whether the beat was held back
+        (held) and which tag was allocated (allocated).
         """
         d = self.dut
         m = self.model
         await FallingEdge(d.clk)
         self.idle_inputs()
         inp = {"lanes": list(lanes)}
+        ready = self.check_ready()
+        allocated = None
 
+        if alloc_if_free and not int(d.free_valid.value):
+            alloc = None
         if alloc is not None:
             assert int(d.free_valid.value) == 1, "directed allocation without a free tag"
             tag = int(d.free_tag.value)
@@ -502,6 +525,7 @@ class Bench:
             d.alloc_addr.value = alloc["addr"]
             inp["alloc"] = (tag, gen, alloc)
             self.last_alloc_tag = tag
+            allocated = tag
             if m.reset_order:
                 m.reset_order.pop(0)
 
@@ -522,7 +546,8 @@ class Bench:
             d.rx_hdr.value = header(beat["mtype"], beat["tag"], beat["gen"], beat["session"],
                                     beat["src"], beat["len"], beat["status"], beat["marker"])
             d.rx_data.value = beat["data"][0]
-            port_busy = beat["mtype"] in (MSG_RD_RSP, MSG_WR_RSP) and beat["tag"] < self.num_tags
+            port_busy = ready and beat["mtype"] in (MSG_RD_RSP, MSG_WR_RSP) and \
+                beat["tag"] < self.num_tags
 
         stage = self.stage1
         if stage is not None and stage[0]["mtype"] in (MSG_RD_RSP, MSG_WR_RSP) and \
@@ -557,7 +582,9 @@ class Bench:
         self.check_now(inp, out, before)
         if stage is not None:
             self.expect_matcher(stage, out)
-        self.stage1 = (beat, 0) if beat is not None else None
+        self.stage1 = (beat, 0) if beat is not None and ready else None
+        out["held"] = beat is not None and not ready
+        out["allocated"] = allocated
         self.cycle += 1
         return out
 
@@ -588,10 +615,18 @@ class Bench:
 
     # Checks
 
+    def check_ready(self):
+        """The matcher takes a beat in every cycle but a steal cycle of the log."""
+        ready = int(self.dut.rx_ready.value)
+        assert ready == int(not self.model.steal_due()), \
+            f"matcher ready {ready} at cycle {self.cycle}, log wait {self.model.log_wait}"
+        if not ready:
+            self.hit("steal")
+        return ready
+
     def check_now(self, inp, out, before):
         d = self.dut
         m = self.model
-        assert int(d.rx_ready.value) == 1, "matcher stalled"
         assert int(d.tx_grant.value) == out["grant"], f"grant at cycle {self.cycle}"
         assert int(d.tx_discard.value) == out["discard"], f"discard at cycle {self.cycle}"
         accepted = int(d.lane_accepted.value)
@@ -809,7 +844,7 @@ async def test_random_events(dut):
     dut._log.info("corner cases reached: %s", bench.hits)
     corners = ["response_and_abort", "grant_and_abort", "head_abort_and_lane", "multi_release",
                "log", "late_and_return", "claim", "late", "stale", "duplicate", "malformed",
-               "duplicate_after_claim"]
+               "duplicate_after_claim", "steal", "beat_held"]
     # Every queued record holds its own tag until its context is read, so with
     # no more tags than queue entries a record can never be dropped
     if bench.num_tags > LOG_QUEUE_DEPTH:
@@ -904,13 +939,23 @@ async def test_log_burst_port_busy(dut):
         assert len(captured) == LOG_QUEUE_DEPTH and lost == total - LOG_QUEUE_DEPTH, \
             f"{len(captured)} captures queued and {lost} lost"
 
-    # Nothing leaves while the port stays busy
+    # While the port stays busy a record leaves only by taking the port, once
+    # the oldest has waited its limit, and every such read holds back one beat
+    records = []
+    record_cycles = []
+    held = 0
     for index in range(40):
         out = await bench.directed_step(beat=stale_beat(bench, stream[index % len(stream)]))
-        assert out["log"] is None
+        held += int(out["held"])
+        if out["log"] is not None:
+            records.append(out["log"])
+            record_cycles.append(bench.cycle)
+    assert records, "no record read while the port was busy"
+    assert held == len(records), f"{held} beats held back for {len(records)} records"
+    gaps = [b - a for a, b in zip(record_cycles, record_cycles[1:])]
+    assert all(gap == LOG_WAIT_LIMIT + 1 for gap in gaps), f"records {gaps} cycles apart"
 
-    # Stream ends: the records come out oldest first, one per cycle
-    records = []
+    # Stream ends: the rest come out oldest first, one per cycle
     for _ in range(LOG_QUEUE_DEPTH + 4):
         out = await bench.directed_step()
         if out["log"] is not None:
@@ -951,9 +996,10 @@ async def test_log_queued_tag_held(dut):
     await bench.directed_step(beat=stale_beat(bench, stream[2]), ret=victim)
     assert victim in m.available, "the victim tag was not released"
 
-    # The tag reaches the free-list head but stays held while the port is busy
+    # The tag reaches the free-list head but stays held while the port is busy,
+    # for fewer cycles than the log waits before it takes the port
     held_cycles = 0
-    for index in range(60):
+    for index in range(LOG_WAIT_LIMIT - 4):
         await bench.directed_step(beat=stale_beat(bench, stream[(3 + index) % len(stream)]))
         if int(d.tags_free.value) >= 1 and int(d.free_tag.value) == victim:
             assert int(d.free_valid.value) == 0, "queued tag offered before its log read"
@@ -967,3 +1013,89 @@ async def test_log_queued_tag_held(dut):
     out = await bench.directed_step(alloc=fixed_ctx(bench, 1))
     assert out["log"] is not None and out["log"][1] == victim
     assert out["log"][4:] == (victim_ctx["id"], victim_ctx["addr"]), "record took a new context"
+
+
+@cocotb.test()
+async def test_log_wait_bounded(dut):
+    """With the context port busy every cycle, queued records whose tags are free still read within the wait limit, and allocation resumes."""
+    bench = await start(dut, 41)
+    m = bench.model
+    d = dut
+
+    # Every tag allocated and sent, so the free list can only offer the victims
+    tags = []
+    for index in range(bench.num_tags):
+        await bench.directed_step(alloc=fixed_ctx(bench, index % 4, write=bool(index % 3 == 0)))
+        tags.append(bench.last_alloc_tag)
+    for tag in tags:
+        await bench.directed_step(tx=(tag, False))
+    victims = tags[1::2][:4]
+    contexts = {tag: dict(m.ctx[tag]) for tag in victims}
+    stream = [tag for tag in tags if tag not in victims]
+    beats = (stale_beat(bench, stream[index % len(stream)]) for index in range(10 ** 6))
+
+    # From here on a response header arrives in every cycle. Held beats are offered again.
+    pending_beat = None
+    captured = []
+    records = []
+    held = 0
+    last_progress = None
+
+    async def step(**events):
+        nonlocal pending_beat, held, last_progress
+        beat = events.pop("beat", None) or pending_beat or next(beats)
+        out = await bench.directed_step(beat=beat, **events)
+        pending_beat = beat if out["held"] else None
+        held += int(out["held"])
+        for lane in range(2):
+            if out["timeout"][lane]:
+                captured.append(events["lanes"][lane][0])
+        if out["log"] is not None:
+            records.append(out["log"])
+        if out["log"] is not None or any(out["timeout"]):
+            last_progress = bench.cycle
+        # No record waits for the port longer than the limit, counted from the
+        # DUT's captures and records alone
+        if len(captured) > len(records):
+            assert bench.cycle - last_progress <= LOG_WAIT_LIMIT + 2, \
+                f"log record waiting {bench.cycle - last_progress} cycles at cycle {bench.cycle}"
+        return out
+
+    for _ in range(3):
+        await step()
+
+    # Timeouts, then the late responses and the returns, so that each victim
+    # is released into the free list while its record may still be queued
+    for tag in victims:
+        ctx = contexts[tag]
+        await step(lanes=[(tag, ABORT_TIMEOUT, int(ctx["write"]), ctx["dest"]), None])
+    assert captured == victims
+    for tag in victims:
+        ctx = contexts[tag]
+        late = {"tag": tag, "gen": m.gen[tag], "session": SESSION, "src": ctx["dest"],
+                "mtype": MSG_WR_RSP if ctx["write"] else MSG_RD_RSP, "status": 0, "len": 0,
+                "beats_m1": 0}
+        while True:
+            out = await step(beat=late)
+            if not out["held"]:
+                break
+        pending_beat = None
+        await step()
+        await step(ret=tag)
+    assert all(tag in m.available for tag in victims), "a victim tag was not released"
+
+    # Records come out while the stream runs, and every victim is allocated again
+    reused = []
+    limit = len(victims) * (LOG_WAIT_LIMIT + 2) + 40
+    for _ in range(limit):
+        out = await step(alloc=fixed_ctx(bench, 2), alloc_if_free=True)
+        if out["allocated"] is not None:
+            reused.append(out["allocated"])
+        if len(reused) == len(victims):
+            break
+    assert [record[1] for record in records] == victims, "records out of capture order"
+    for record in records:
+        assert record[4:] == (contexts[record[1]]["id"], contexts[record[1]]["addr"]), \
+            f"record of tag {record[1]} took a new context"
+    assert sorted(reused) == sorted(victims), f"allocation stalled, reused {reused}"
+    assert held == len(victims), f"{held} beats held back for {len(victims)} records"
