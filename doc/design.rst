@@ -92,14 +92,16 @@ The TX stage takes the request queue in order. Reads and drain markers go to the
 Error log records
 -----------------
 
-A timeout abort is captured by the table with its error code, tag, generation and destination. The AXI ID and address live in the context RAM, whose single read port the matcher uses for every response header, so the record cannot always be finished at once. ``atl_ort_log`` keeps the captured records in an 8-entry queue of flops, lane 0 ahead of lane 1 when both capture in one cycle. In every cycle in which the matcher leaves the port idle, the oldest entry reads its context, leaves the queue and goes to the register block one cycle later with the read data. The queue is as deep as the log, so a full queue would fill an empty log by itself, and a capture that finds it full would find the log full too unless software pops in the meantime. For example, with 12 timeouts on consecutive cycles under full-rate responses, the first 8 wait in the queue, the last 4 are dropped and counted, and the 8 records reach the log one per cycle once the responses pause.
+A timeout abort is captured by the table with its error code, tag, generation and destination. The AXI ID and address live in the context RAM, whose single read port the matcher uses for every response header, so the record cannot always be finished at once. ``atl_ort_log`` keeps the captured records in an 8-entry queue of flops, lane 0 ahead of lane 1 when both capture in one cycle. In every cycle in which the matcher leaves the port idle, the oldest entry reads its context, leaves the queue and goes to the register block one cycle later with the read data.
 
-A queued tag can be released while it waits (a late response or a drain, once its abort has been returned on AXI), and a new allocation would then overwrite its context. We hold back neither the release nor the free-list head, because both would put comparators on the release and allocation paths, which are among the tightest in the block. Instead the queue compares each tag pushed into the free list with its entries and marks a match. While any valid entry is marked, the table offers no tag at all. The mark is a flop set in the cycle after the push, and the free FIFO needs at least that long to show the tag at its head. The block ends in the cycle after the entry's context read, so the allocation's write never meets the read. The case is rare, because it needs the late response and the AXI return both to land while the record waits, and it costs only a pause in allocation for as long as responses keep the port busy. No new request is sent during the pause, so the stream of responses ends within a round trip and the block cannot deadlock, unless the link keeps delivering response headers that no request asked for.
+A link that delivers a response header in every cycle, even stale ones that no request asked for, would keep the port busy for good, so the wait is bounded. A counter in ``atl_ort_log`` counts the cycles the oldest entry has waited. When it reaches LOG_WAIT_LIMIT (16, a parameter of ``atl_ort``) we set a steal flop, which drives ``ctx_steal`` on the matcher interface for exactly one cycle. The matcher holds ``rx.ready`` low while ``ctx_steal`` is high, so in that cycle it takes no beat, the port is idle and the entry reads. The RX queue keeps the beat and its credit, so the stall only delays it. Because the steal comes straight from a flop, no path from the table reaches the matcher's ready within the cycle. With no entry waiting the matcher keeps its one beat per cycle, and under full-rate responses each record costs one matcher cycle, at most one in 17. The queue is as deep as the log, so a full queue would fill an empty log by itself, and a capture that finds it full would find the log full too unless software pops in the meantime. For example, with 12 timeouts on consecutive cycles under full-rate responses, the first 8 wait in the queue and the last 4 are dropped and counted. The 8 records then reach the log one every 17 cycles while the responses go on, or one per cycle once they pause.
+
+A queued tag can be released while it waits (a late response or a drain, once its abort has been returned on AXI), and a new allocation would then overwrite its context. We hold back neither the release nor the free-list head, because both would put comparators on the release and allocation paths, which are among the tightest in the block. Instead the queue compares each tag pushed into the free list with its entries and marks a match. While any valid entry is marked, the table offers no tag at all. The mark is a flop set in the cycle after the push, and the free FIFO needs at least that long to show the tag at its head. The block ends in the cycle after the entry's context read, so the allocation's write never meets the read. The case is rare, because it needs the late response and the AXI return both to land while the record waits, and it costs only a pause in allocation until the record has read its context. With the steal that pause ends within LOG_WAIT_LIMIT cycles of the record becoming the oldest, whatever the link delivers.
 
 Response path
 -------------
 
-The link's VC 1 RX queue feeds the matcher one beat per cycle. The matcher reads the tag's context, hands the header to the table for its verdict one cycle later and holds the data one stage for it. Claimed read data goes into reorder-buffer slots, one per beat. A read reserves its beats at allocation, so a slot is always free when its data arrives and the RX queue never backs up behind the reorder buffer.
+The link's VC 1 RX queue feeds the matcher one beat per cycle, except in a steal cycle of the error log queue. The matcher reads the tag's context, hands the header to the table for its verdict one cycle later and holds the data one stage for it. Claimed read data goes into reorder-buffer slots, one per beat. A read reserves its beats at allocation, so a slot is always free when its data arrives and the RX queue never backs up behind the reorder buffer.
 
 Reorder buffer
 --------------

@@ -363,7 +363,7 @@ Timeouts
 
 A global timebase ticks every TIMEBASE_DIV cycles, and each traffic class has an epoch of E = EPOCH_TICKS[class] x TIMEBASE_DIV cycles. Its timeout is T = 32E. A request that gets no response completes with an error between T and 1.25T after it was allocated, provided the master accepts responses. E must be at least 105 cycles, so the smallest T is 3,360 cycles (about 10 us at 333 MHz), and the largest programmable T is about 1 s at TIMEBASE_DIV = 65,535 with a suitable EPOCH_TICKS. Changing TIMEBASE_DIV or EPOCH_TICKS while requests are in flight changes their deadlines.
 
-A request that times out before it was sent (no credit or no session) completes with NOT_SENT. One that times out after it was sent completes with READ_TIMEOUT or WRITE_UNKNOWN and adds a strike to its destination. Every timeout abort, sent or not, writes an error log record, which can wait in the table for its context as the Error log section below explains.
+A request that times out before it was sent (no credit or no session) completes with NOT_SENT. One that times out after it was sent completes with READ_TIMEOUT or WRITE_UNKNOWN and adds a strike to its destination. Every timeout abort, sent or not, writes an error log record, which can wait in the table for its context as the Error log section below explains. A record that has waited LOG_WAIT_LIMIT cycles stalls the VC 1 receive queue for one cycle to read its context. The queue holds the beat and returns its credit when it is consumed, so nothing is lost, and otherwise the response path takes one beat per cycle.
 
 Destination health
 ------------------

@@ -387,12 +387,16 @@ it reads from the context RAM. The response path reads the same RAM for
 every response header, so the table queues up to 8 captured records and
 reads the context for the oldest one in a cycle without a response header.
 When both abort lanes capture in one cycle, lane 0 (reads) is queued first.
-The table's records reach the log in order of capture, but under a steady
-stream of responses they can wait until the stream pauses. A health manager
-record can therefore reach the log between two table records, or ahead of a
-table record that was captured before it. The tag of a queued record is not
-reused until its context has been read, so the record always shows the
-request that timed out.
+The oldest queued record waits at most LOG_WAIT_LIMIT = 16 cycles for such a
+cycle. It then holds off the response path for one cycle and reads its
+context, and it reaches the log in the cycle after that read. Every record
+behind it gets the same limit once it is the oldest, so under a steady stream
+of responses a full queue of 8 empties within 1 + 8 x 17 = 137 cycles of the
+last capture. The table's records reach the log in order of capture. A health
+manager record can therefore reach the log between two table records, or
+ahead of a table record that was captured before it. The tag of a queued
+record is not reused until its context has been read, so the record always
+shows the request that timed out.
 
 No record is lost while the log has room for it, counting the table's queued
 records, which will all reach the log. A record is dropped and counted in
