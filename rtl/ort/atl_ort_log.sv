@@ -82,12 +82,10 @@ module atl_ort_log #(
   assign read_en  = pop;
   assign read_tag = entry_q[read_ptr_q].tag;
 
-  // Bounded wait for the port. A response stream with a header every cycle
-  // would keep the oldest entry waiting forever, and with its tag in the free
-  // list that stalls allocation for good. After WAIT_LIMIT cycles of waiting we
-  // raise steal for one cycle, which holds off the matcher, so the port is idle
-  // and the entry pops. steal comes straight from a flop because it gates the
-  // matcher's ready.
+  // Bounded wait for the port. A header in every cycle would otherwise hold the
+  // oldest entry, and with a freed tag all allocation, for good. steal holds
+  // off the matcher for one cycle and comes straight from a flop, because it
+  // gates the matcher's ready.
   localparam int unsigned WAIT_W = $clog2(WAIT_LIMIT + 1);
 
   logic              waiting;
