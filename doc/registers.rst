@@ -387,8 +387,8 @@ address, which it reads from the context RAM. The message address is the
 offset inside the destination's window that the request carried, so
 ``LOG_DEST`` and ``LOG_ADDR`` together name the remote location that did not
 answer. The response path reads the same RAM for every response header, so
-the table queues up to 8 captured records and
-reads the context for the oldest one in a cycle without a response header.
+the table queues up to 8 captured records and reads the context for the
+oldest one in a cycle without a response header.
 When both abort lanes capture in one cycle, lane 0 (reads) is queued first.
 The oldest queued record waits at most LOG_WAIT_LIMIT = 16 cycles for such a
 cycle. It then holds off the response path for one cycle and reads its
@@ -415,7 +415,7 @@ simple.
 For example, take an empty log and 10 requests that time out on consecutive
 cycles while responses to other destinations arrive at full rate, and
 software does not pop. The first 8 timeouts are queued in the table and the
-last 2 are dropped. Once the responses pause, the 8 records move to the log.
+last 2 are dropped. Within 137 cycles the 8 records have moved to the log.
 ``LOG_STATUS`` then reads 8, the records read back oldest first with the
 tag, generation, destination and address of each request, and
 ``LOG_OVERFLOW`` reads 2. Without the response traffic the records reach the
