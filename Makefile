@@ -53,6 +53,16 @@ synth: $(addprefix synth_,$(BUILDS))
 $(addprefix synth_,$(BUILDS)): synth_%:
 	$(call synth,$(TOP_$*),$(FLIST_$*),$(BUILD)/synth/$*)
 
+# Layout of each build from its synthesized netlist, outside CI. The routed
+# netlist of a build is PNR_NETLIST_<build>.
+.PHONY: pnr $(addprefix pnr_,$(BUILDS))
+pnr: $(addprefix pnr_,$(BUILDS))
+
+$(foreach build,$(BUILDS),$(eval PNR_NETLIST_$(build) := $(BUILD)/pnr/$(build)/$(TOP_$(build)).v))
+
+$(addprefix pnr_,$(BUILDS)): pnr_%: synth_%
+	$(call pnr,$*,$(TOP_$*),$(BUILD)/synth/$*/$(TOP_$*).v,$(BUILD)/pnr/$*)
+
 # cocotb tests
 #
 # A unit testbench lives in dv/unit/<unit>/ with a fragment unit.mk that

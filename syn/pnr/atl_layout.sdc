@@ -1,0 +1,47 @@
+# Ashtabula-TL layout constraints (ASAP7, times in ps)
+
+set clock_period 3000
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# Port budgets, as in synthesis
+set port_max [expr {0.4 * $clock_period}]
+set port_min 0.0
+set data_inputs {}
+foreach port [all_inputs -no_clocks] {
+  if {[get_name $port] ne "rst_n"} {
+    lappend data_inputs $port
+  }
+}
+
+set_input_delay -max $port_max -clock clk $data_inputs
+set_input_delay -min $port_min -clock clk $data_inputs
+set_output_delay -max $port_max -clock clk [all_outputs]
+set_output_delay -min $port_min -clock clk [all_outputs]
+
+# Reset budget once placed
+#
+# rst_n reaches every control register. The flow takes its buffer tree apart
+# before placement and builds it again once the cells have places, so timing
+# it earlier would steer placement and repair at one net with thousands of
+# loads. We give rst_n its budget only when the cells on its port are placed.
+# The flow reads this file again before the clock tree, when that holds.
+proc reset_port_is_placed {} {
+  if {[info commands ord::get_db_block] eq ""} {
+    return 0
+  }
+  set term [[ord::get_db_block] findBTerm rst_n]
+  if {$term eq "NULL"} {
+    return 0
+  }
+  foreach load [[$term getNet] getITerms] {
+    if {![[$load getInst] isPlaced]} {
+      return 0
+    }
+  }
+  return 1
+}
+
+if {[reset_port_is_placed]} {
+  set_input_delay -max $port_max -clock clk [get_ports rst_n]
+  set_input_delay -min $port_min -clock clk [get_ports rst_n]
+}

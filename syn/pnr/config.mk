@@ -1,0 +1,38 @@
+# Ashtabula-TL layout on ASAP7, one config for both builds
+#
+# The pnr target gives DESIGN_NAME, DESIGN_NICKNAME and SYNTH_NETLIST_FILES
+# (the synthesized netlist of the build) on the command line.
+
+PNR_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+
+export PLATFORM = asap7
+export SDC_FILE = $(PNR_DIR)atl_layout.sdc
+
+# RAM macros picked by the RAM wrappers
+ATL_LAYOUT_MACROS = \
+  fakeregfile_128x64 \
+  fakeregfile_64x64 \
+  fakeregfile_32x46 \
+  fakeram_512x8
+export ADDITIONAL_LEFS = $(foreach macro,$(ATL_LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(ATL_LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+
+# The macros have no GDS of their own
+export GDS_ALLOW_EMPTY = fake.*
+
+# Slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan
+export CORE_UTILIZATION ?= 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export MACRO_PLACE_HALO = 2 2
+
+# rst_n gets its input delays only once placement has buffered it
+export PRE_CTS_TCL = $(PNR_DIR)time_reset.tcl
+export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl

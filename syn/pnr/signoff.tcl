@@ -1,0 +1,26 @@
+# Sign-off figures of the finished layout
+
+# Worst setup and hold end at each corner
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -corner $corner -group_path_count 1 -format end \
+    > $::env(REPORTS_DIR)/atl_setup_$corner.rpt
+  report_checks -path_delay min -corner $corner -group_path_count 1 -format end \
+    > $::env(REPORTS_DIR)/atl_hold_$corner.rpt
+}
+
+# Signal nets with two or more pins and no wire
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+set channel [open $::env(REPORTS_DIR)/atl_unrouted.rpt w]
+puts $channel "unrouted nets: $unrouted"
+close $channel
