@@ -4,6 +4,9 @@ LAYPNR_EXE := $(shell command -v $(LAYPNR))
 PNR_CORES ?= 4
 PNR_CONFIG := $(ROOT)/syn/pnr/config.mk
 
+# The virtual clock of the port delays follows the arrival of the clock tree
+PNR_OPTIONS := PNR_ALIGN_VIRTUAL_CLOCKS=1
+
 # Folders of the flow inside a build's layout folder
 pnr_results = $(1)/results/asap7/$(2)/base
 pnr_reports = $(1)/reports/asap7/$(2)/base
@@ -19,7 +22,7 @@ define pnr
 	rm -rf $(4); mkdir -p $(4)
 	cd $(4) && $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
 	  WORK_HOME=$(4) DESIGN_NAME=$(2) DESIGN_NICKNAME=$(1) SYNTH_NETLIST_FILES=$(abspath $(3)) \
-	  OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) > $(4)/flow.log 2>&1 \
+	  OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) $(PNR_OPTIONS) > $(4)/flow.log 2>&1 \
 	  || { tail -30 $(4)/flow.log; exit 1; }
 	cp $(call pnr_results,$(4),$(1))/6_final.v $(4)/$(2).v
 	$(PYTHON) $(ROOT)/syn/pnr/pnr_report.py $(call pnr_reports,$(4),$(1)) $(call pnr_logs,$(4),$(1)) \
