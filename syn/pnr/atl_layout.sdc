@@ -1,7 +1,11 @@
 # Ashtabula-TL layout constraints (ASAP7, times in ps)
 
+# The flow reads this file again before the clock tree. We create each clock
+# only once, because a new clock would drop what the flow has set on the old.
 set clock_period 3000
-create_clock -name clk -period $clock_period [get_ports clk]
+if {[llength [get_clocks -quiet clk]] == 0} {
+  create_clock -name clk -period $clock_period [get_ports clk]
+}
 
 # Port budgets, as in synthesis
 #
@@ -9,7 +13,9 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # delays are given on a virtual copy of clk, and the flow aligns its latency
 # with the arrival of our tree. Against the ideal clk every input would
 # otherwise carry the whole insertion delay (about 600 ps) as a hold miss.
-create_clock -name clk_ports -period $clock_period
+if {[llength [get_clocks -quiet clk_ports]] == 0} {
+  create_clock -name clk_ports -period $clock_period
+}
 set port_max [expr {0.4 * $clock_period}]
 set port_min 0.0
 set data_inputs {}

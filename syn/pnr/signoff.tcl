@@ -1,7 +1,10 @@
 # Sign-off figures of the finished layout
 
 # Worst setup and hold end at each corner
-foreach corner $::env(CORNERS) {
+#
+# The flow has cleared CORNERS by this step, so we take the corners that the
+# timer holds.
+foreach corner [lmap defined [sta::corners] {$defined name}] {
   report_checks -path_delay max -corner $corner -group_path_count 1 -format end \
     > $::env(REPORTS_DIR)/atl_setup_$corner.rpt
   report_checks -path_delay min -corner $corner -group_path_count 1 -format end \
