@@ -4,8 +4,10 @@ LAYPNR_EXE := $(shell command -v $(LAYPNR))
 PNR_CORES ?= 4
 PNR_CONFIG := $(ROOT)/syn/pnr/config.mk
 
-# The virtual clock of the port delays follows the arrival of the clock tree
-PNR_OPTIONS := PNR_ALIGN_VIRTUAL_CLOCKS=1
+# The virtual clock of the port delays follows the arrival of the clock tree.
+# The flow's own switch for this had no effect under the stock scripts, so a
+# hook after the floorplan sets it.
+PNR_OPTIONS := POST_FLOORPLAN_TCL=$(ROOT)/tools/pnr_ports.tcl
 
 # Folders of the flow inside a build's layout folder
 pnr_results = $(1)/results/asap7/$(2)/base
