@@ -222,6 +222,152 @@ Both builds meet the clock by the layout estimate. By ``report_checks`` three pa
 
 ``rst_n`` has the full 1,200 ps input budget in the constraints, as any other input, although in the SoC it comes from a reset synchronizer flop. Two of the three groups start there.
 
+Layout
+------
+
+Both builds are laid out whole, at full size, from the netlists that ``make
+synth`` writes. ``make pnr`` synthesizes each build, runs the stock
+OpenROAD-flow-scripts for ASAP7 from ``$(FLOW_HOME)`` on that netlist with
+``syn/pnr/config.mk`` and the layout constraints ``syn/pnr/atl_layout.sdc``,
+and then checks the finished layout. The tool that runs the flow is named in
+``tools/README.rst``. The target runs outside CI.
+
+We lay out the full sizes rather than reduce the parameters or split the
+design by units. The requester build (410,945 cells and 127 macros) went
+from netlist to a clock tree in about 25 minutes on a shared machine, so a
+whole build fits in one run. The sizes are localparams of ``atl_pkg``, so a
+reduced layout would need its own package.
+
+Each run starts from an empty folder ``build/pnr/<build>``. The routed
+netlist is copied to ``build/pnr/<build>/<top>.v``, which the Makefile names
+``PNR_NETLIST_<build>`` for the equivalence check and the netlist simulation.
+The flow's own results, reports and logs sit below that folder, and the
+figures are kept in ``summary.txt``. To lay out a netlist that is already
+there without synthesizing it again, run ``make pnr_requester -o
+synth_requester`` (or the same for the bridge).
+
+Settings
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``CORNERS``
+     - ``WC BC``
+     - Setup and hold are signed off at the slow (0.63 V, 100 C) and the fast
+       (0.77 V, 25 C) corner. ``WC_LIB_FILES`` and ``BC_LIB_FILES`` add the
+       macro libraries to the cell libraries of each corner.
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - ``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46``,
+       ``fakeram_512x8``
+     - The macros that the RAM wrappers pick in either build.
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - The platform has abstracts of these macros but no GDS.
+   * - ``MACRO_PLACE_HALO``
+     - 2 um by 2 um
+     - The macros are small (none is over 8.4 um wide or 42 um tall). With the
+       platform's 10 um halo, the 127 macros of the requester build would
+       keep about 140,000 um² free of cells if no halos overlapped, against
+       a core of 178,600 um².
+   * - ``CORE_UTILIZATION``
+     - 45 %
+     - This gives a core of about 427 um square for the requester build,
+       with room for the hold buffers and the clock tree.
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - The platform's value.
+
+Note that each macro has a single Liberty file, so the macros have the same
+timing at both corners.
+
+Constraints
+~~~~~~~~~~~
+
+The layout keeps the budgets of synthesis: a 3,000 ps clock on ``clk``, and
+on every other port a max delay of 1,200 ps and a min delay of 0. Two things
+differ from ``syn/atl.sdc``.
+
+The port delays are given on a virtual clock, ``clk_ports``, with the period
+of ``clk``. A hook after the floorplan has the router align its latency with
+the arrival of our clock tree from then on (the early latency with the
+soonest arrival at a register), as if the neighbours' flops were on a tree
+like ours. The hook lives in ``tools/``, because the command is the
+router's own. Against an ideal clock
+every input path carries the whole insertion delay of the tree (about 620 ps
+in the requester build) as a hold miss, which hold buffers cannot repair.
+
+The constraints create each clock only if it is not there yet, because the
+flow reads the file again (see below) and a new clock would drop the
+alignment.
+
+``rst_n`` is left untimed until its port and the cells on it are placed.
+Before then the flow has taken the reset tree apart, and timing one net with
+thousands of loads would only steer placement at it. A hook
+(``syn/pnr/time_reset.tcl``) reads the constraints again before the clock
+tree is built, so from then on ``rst_n`` has the same budget as every other
+input.
+
+Sign-off check
+~~~~~~~~~~~~~~
+
+After extraction a second hook (``syn/pnr/signoff.tcl``) writes the worst
+setup and hold end at each corner and counts the signal nets with two or
+more pins and no wire. ``syn/pnr/pnr_report.py`` reads these reports and the
+router's DRC count and prints the figures. A layout passes when every net is
+routed, the router leaves no DRC violation, and neither corner has negative
+setup or hold slack. The script fails on a missing report or a value it
+cannot read, and ``make pnr`` fails with it.
+
+Results
+~~~~~~~
+
+No layout has been routed yet, so there are no sign-off figures. The
+requester build went through placement and the clock tree with the flow and
+settings of ``make pnr`` in two tries (the flow was resumed at the clock tree
+by hand after a hook was fixed), and the figures below are those after the clock tree and its
+repair, timed with estimated parasitics (worst over both corners). The
+bridge build (526,567 cells) was placed once, through detailed placement,
+and has no clock tree yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Ports timed against
+     - Setup WNS (ps)
+     - Setup failing ends
+     - Hold WNS (ps)
+     - Hold failing ends
+   * - requester
+     - the ideal ``clk``
+     - +52
+     - 0
+     - -616.6
+     - 11,656 before repair, worst not moved
+   * - requester
+     - ``clk_ports`` aligned with the tree
+     - -234.9
+     - 44
+     - -163.0
+     - 529
+
+In the second try the tree reached the registers at 451 to 568 ps, and the
+router gave ``clk_ports`` an early latency of 281 ps and a late one of
+569 ps. The worst setup ends are the APB read outputs (``apb_prdata``),
+which have only 600 ps of logic between the port budgets, as in synthesis.
+The worst hold ends are ``apb_pready`` and ``apb_pslverr``. Hold repair
+reported that the rows were too full where 920 of its fixes wanted cells,
+and the room it made cost 24 ps of setup. A lower ``PLACE_DENSITY`` or
+``CORE_UTILIZATION`` is the next setting to try.
+
+Macro placement took about 3 minutes, global placement 9 and the clock tree
+with its repair 11 for the requester build, on four threads of a shared
+machine.
+
 What was run and what was not
 -----------------------------
 
