@@ -364,6 +364,11 @@ reported that the rows were too full where 920 of its fixes wanted cells,
 and the room it made cost 24 ps of setup. A lower ``PLACE_DENSITY`` or
 ``CORE_UTILIZATION`` is the next setting to try.
 
+The second try went on through global routing, which ended with an overflow
+of 484 tracks on 472 gcell edges (0.4% of the die over capacity). Repair
+after global routing left hold at -230.2 ps and setup at -304.2 ps, again at
+the APB ports, and the run was stopped before detailed routing.
+
 Macro placement took about 3 minutes, global placement 9 and the clock tree
 with its repair 11 for the requester build, on four threads of a shared
 machine.
