@@ -136,9 +136,16 @@ class FarNode:
         self.plan = {}
         self.next_tag = {src: 0 for src in FAR_SOURCES}
         self.gen = {}
+        self.open = {}
         self.reset()
 
     def reset(self):
+        # The reference takes a write at its arrival, but a reset can drop it
+        # before or while it is written to local memory, so its lines are unknown
+        for request in self.open.values():
+            if request.mtype == MsgType.WR_REQ and request.arrival is not None:
+                self.unknown.update(request.addr + index * BEAT_BYTES for index in range(request.beats))
+
         # Tag counters run on across a reset of the block, as the far nodes were not reset
         self.open = {}
         self.issue_queue = {}
