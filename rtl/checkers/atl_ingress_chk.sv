@@ -23,6 +23,9 @@ module atl_ingress_chk #(
     input logic             wlast,
 
     // W beats against their AW
+    input logic       aw_take,
+    input logic       w_open,
+    input logic       w_at_tail,
     input logic       w_take,
     input logic [7:0] w_beat,
     input logic [7:0] w_len,
@@ -71,6 +74,12 @@ module atl_ingress_chk #(
 
   a_w_count :
   assert property (w_take |-> (wlast == (w_beat == w_len)));
+  a_w_after_aw :
+  assert property (w_take |-> w_open || aw_take);
+  a_w_first_with_aw :
+  assert property (w_take && !w_open |-> (w_beat == '0));
+  a_w_slot_list_at_tail :
+  assert property (!w_open |-> w_at_tail);
 
   // Link requests leave only on grant
   a_hdr_granted :
@@ -105,6 +114,10 @@ module atl_ingress_chk #(
   cover property (req_valid && req_abort);
   c_buffer_full :
   cover property (slot_free == '0);
+  c_w_with_aw :
+  cover property (w_take && !w_open);
+  c_w_with_aw_burst :
+  cover property (w_take && !w_open && (w_len != '0));
 
 endmodule
 
@@ -129,6 +142,9 @@ bind atl_ingress atl_ingress_chk #(
     .wready(axi.wready),
     .w_payload({axi.wdata, axi.wstrb, axi.wlast}),
     .wlast(axi.wlast),
+    .aw_take(u_wbuf.aw_push),
+    .w_open(u_wbuf.w_open),
+    .w_at_tail(u_wbuf.data_ptr == u_wbuf.tail_ptr),
     .w_take(u_wbuf.w_take),
     .w_beat(u_wbuf.w_beat),
     .w_len(u_wbuf.w_len),

@@ -138,11 +138,15 @@ module atl_ingress_wbuf #(
     end
   end
 
-  // W beats belong to the oldest AW whose data is not complete
+  // W beats belong to the oldest AW whose data is not complete, and with no
+  // such AW staged to the AW taken in this cycle. For the latter, WREADY asks
+  // for a free slot even if the write is unsupported, to keep the AW check off
+  // the AWVALID to WREADY path.
   assign w_open      = (stage_count != complete_count);
-  assign w_supported = stage_supported[data_ptr];
-  assign w_len       = stage_len[data_ptr];
-  assign w_ready     = rst_n && w_open && (!w_supported || slot_available);
+  assign w_supported = w_open ? stage_supported[data_ptr] : aw_supported;
+  assign w_len       = w_open ? stage_len[data_ptr] : aw_len;
+  assign w_ready     = rst_n && (w_open ? (!w_supported || slot_available) :
+                                          (aw_push && slot_available));
   assign w_take      = w_valid && w_ready;
   assign w_store     = w_take && w_supported;
   assign w_done      = w_take && (w_beat == w_len);

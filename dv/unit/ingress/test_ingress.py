@@ -89,6 +89,8 @@ class Harness:
         self.discards = []
         self.events = [0, 0, 0, 0]
         self.ar_accept_cycles = []
+        self.aw_accept_cycles = []
+        self.w_accept_cycles = []
         self.w_accepted = 0
         self.base = BASE
 
@@ -175,10 +177,12 @@ class Harness:
             self.ar_accept_cycles.append(self.cycle)
         if dut.awvalid.value and dut.awready.value:
             self.aw.popleft()
+            self.aw_accept_cycles.append(self.cycle)
         self.w_shown = bool(dut.wvalid.value) and not dut.wready.value
         if dut.wvalid.value and dut.wready.value:
             self.w.popleft()
             self.w_accepted += 1
+            self.w_accept_cycles.append(self.cycle)
         if self.tbl and dut.tbl_ack.value:
             write = self.tbl.popleft()[0]
             if not write:
@@ -805,3 +809,94 @@ async def reads_stream_behind_withheld_write(dut):
     harness.w_hold = False
     await harness.settle()
     expected_write_beats(harness, [write])
+
+
+@cocotb.test()
+async def write_data_taken_with_its_address(dut):
+    harness = await start(dut)
+
+    # Single-beat writes, each beat on the edge of its own AW
+    harness.beats.clear()
+    harness.headers.clear()
+    first_aw, first_w = len(harness.aw_accept_cycles), len(harness.w_accept_cycles)
+    writes = [harness.write(n % 4, window_addr(n % 8, n * 64 % 4096), 0, seed=n) for n in range(16)]
+    await harness.settle()
+    aw_cycles = harness.aw_accept_cycles[first_aw:]
+    w_cycles = harness.w_accept_cycles[first_w:]
+    assert w_cycles == aw_cycles, (aw_cycles, w_cycles)
+    assert aw_cycles[-1] - aw_cycles[0] == len(writes) - 1, aw_cycles
+    expected_write_beats(harness, writes)
+
+    # A burst: the first beat goes with its AW and the rest follow one a cycle
+    harness.beats.clear()
+    harness.headers.clear()
+    first_aw, first_w = len(harness.aw_accept_cycles), len(harness.w_accept_cycles)
+    write = harness.write(1, window_addr(3, 0x400), 3, seed=40)
+    await harness.settle()
+    aw_cycle = harness.aw_accept_cycles[first_aw]
+    assert harness.w_accept_cycles[first_w:] == [aw_cycle + beat for beat in range(4)]
+    expected_write_beats(harness, [write])
+
+    # An unsupported write: its first beat is taken with the AW too, then all are dropped
+    harness.beats.clear()
+    harness.headers.clear()
+    first_aw, first_w = len(harness.aw_accept_cycles), len(harness.w_accept_cycles)
+    harness.write(2, window_addr(0, 0), length=7)
+    await harness.settle()
+    aw_cycle = harness.aw_accept_cycles[first_aw]
+    assert harness.w_accept_cycles[first_w:] == [aw_cycle + beat for beat in range(8)]
+    assert harness.completions.pop()[1] == ERR_UNSUPPORTED
+    assert not harness.headers and not harness.beats
+
+    # Beats sent ahead of their AW wait for it, then the first goes on its edge
+    first_w = len(harness.w_accept_cycles)
+    write = harness.write(3, window_addr(2, 0x80), 1, seed=41)
+    harness.aw.pop()
+    await harness.cycles(10)
+    assert len(harness.w_accept_cycles) == first_w, "W beat taken with no AW"
+    first_aw = len(harness.aw_accept_cycles)
+    harness.aw.append(write)
+    await harness.settle()
+    aw_cycle = harness.aw_accept_cycles[first_aw]
+    assert harness.w_accept_cycles[first_w:] == [aw_cycle, aw_cycle + 1]
+    expected_write_beats(harness, [write])
+
+    # With the buffer full the AW is still taken, and its beat waits for a slot
+    harness.beats.clear()
+    harness.headers.clear()
+    harness.knobs["data_ready"] = 0
+    first_aw, first_w = len(harness.aw_accept_cycles), len(harness.w_accept_cycles)
+    writes = [harness.write(n % 4, window_addr(1, n * 64 % 4096), 0, seed=n + 50) for n in range(33)]
+    await harness.cycles(80)
+    assert len(harness.w_accept_cycles) - first_w == 32
+    assert len(harness.aw_accept_cycles) - first_aw == 33
+    assert not int(dut.wready.value)
+    release = harness.cycle
+    harness.knobs["data_ready"] = 1
+    await harness.settle()
+    assert harness.aw_accept_cycles[-1] < release <= harness.w_accept_cycles[-1]
+    expected_write_beats(harness, writes)
+
+
+@cocotb.test()
+async def first_cycle_after_reset(dut):
+    cocotb.start_soon(Clock(dut.clk, 3, unit="ns").start())
+    harness = Harness(dut)
+    dut.rst_n.value = 0
+    harness.read(1, window_addr(0, 0x40))
+    harness.write(2, window_addr(0, 0x80), 0, seed=1)
+    harness.set_inputs()
+    cocotb.start_soon(harness.run())
+
+    # Valids are held through reset, so every ready must stay low until the release
+    for _ in range(5):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        assert not int(dut.arready.value) and not int(dut.awready.value) and not int(dut.wready.value)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    release = harness.cycle
+    await harness.settle()
+    assert harness.ar_accept_cycles == [release]
+    assert harness.aw_accept_cycles == [release]
+    assert harness.w_accept_cycles == [release]
