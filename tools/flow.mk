@@ -40,3 +40,5 @@ endef
 
 # Options that start MODULE from random values for the random-start runs
 random_init_poppy = --two-state=random:$(SEED) --two-state-module $(1)
+
+include $(ROOT)/tools/netlist.mk
