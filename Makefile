@@ -53,6 +53,22 @@ synth: $(addprefix synth_,$(BUILDS))
 $(addprefix synth_,$(BUILDS)): synth_%:
 	$(call synth,$(TOP_$*),$(FLIST_$*),$(BUILD)/synth/$*)
 
+# Netlist sign-off of each build: equivalence with the RTL, then the netlist
+# simulated from X through reset and traffic. Both take the netlist of make
+# synth unless NETLIST_<build> names another, such as the routed one.
+NETLIST_requester ?= $(BUILD)/synth/requester/$(TOP_requester).v
+NETLIST_bridge ?= $(BUILD)/synth/bridge/$(TOP_bridge).v
+
+.PHONY: eqcheck gls $(addprefix eqcheck_,$(BUILDS)) $(addprefix gls_,$(BUILDS))
+eqcheck: $(addprefix eqcheck_,$(BUILDS))
+gls: $(addprefix gls_,$(BUILDS))
+
+$(addprefix eqcheck_,$(BUILDS)): eqcheck_%:
+	$(call equivalence,$*,$(TOP_$*),$(NETLIST_$*))
+
+$(addprefix gls_,$(BUILDS)): gls_%:
+	$(call netlist_sim,gls_$*,$(TOP_$*),$(NETLIST_$*))
+
 # cocotb tests
 #
 # A unit testbench lives in dv/unit/<unit>/ with a fragment unit.mk that
