@@ -22,10 +22,9 @@ def instances(text):
 
 
 def drop_instances(text, names):
-    """Remove the instances in names and drive their read data with x."""
+    """Replace the instances in names by an assign of x to their read data."""
     lines = text.splitlines(keepends=True)
     kept = []
-    assigns = []
     index = 0
     while index < len(lines):
         found = INSTANCE.match(lines[index])
@@ -42,10 +41,8 @@ def drop_instances(text, names):
         index += 1
         width = int(WIDTH.search(found.group(1)).group(1))
         net = READ_PIN.search(block).group(1).strip()
-        assigns.append(f"  assign {net} = {width}'b{'x' * width};\n")
-
-    end = max(position for position, line in enumerate(kept) if line.startswith("endmodule"))
-    return "".join(kept[:end] + assigns + kept[end:])
+        kept.append(f"  assign {net} = {width}'b{'x' * width};\n")
+    return "".join(kept)
 
 
 def main():
@@ -65,7 +62,8 @@ def main():
     (out / "ref.v").write_text(drop_instances(ref_text, dropped) if dropped else ref_text)
     shutil.copy(str(reference) + ".boxes", out / "ref.v.boxes")
 
-    # Stages that still hold a dropped macro are left out of the ladder
+    # Stages that still hold such a macro leave the ladder. Their text is
+    # packed by lines that repeat the one above, so it cannot be edited.
     stages = Path(args.stages)
     shutil.copytree(stages, out / "stages")
     ladder = []
