@@ -150,6 +150,115 @@ The bridge build holds the same macros with both VC 0 receive banks in full
 ``fakeregfile_128x64``, 81 ``fakeregfile_32x46``, 8 ``fakeregfile_64x64`` and
 4 ``fakeram_512x8``.
 
+Equivalence and netlist simulation
+----------------------------------
+
+Two targets sign off a netlist of each build. Both take the netlist named by
+``NETLIST_requester`` or ``NETLIST_bridge``, which defaults to the output of
+``make synth`` (``build/synth/<build>/<top>.v``), so the routed netlist can
+be checked by setting the variable. The tools and their settings are listed
+in ``tools/README.rst``.
+
+``make eqcheck_<build>`` proves the netlist equal to the RTL of its build,
+read with ``ATL_SYNTH_MACROS`` defined, so that the macros are compared at
+their pins. Both designs start from any power-up state and are compared cycle
+by cycle on ``clk``. The reference and the intermediate stages that guide the
+proof are written by ``make synth``, which therefore has to run first. An
+undecided result, or a run over the budget of 3,600 s, fails the target.
+
+Synthesis removes macro tiles whose read data nothing uses: the unread
+columns of the VC 0 receive queue in the requester build and two columns of
+each VC 1 bank in both builds (34 and 4 tiles). The checker cannot pair a
+macro that exists in the reference only, so those tiles are taken out of the
+reference and their read data is left unknown. The proof then requires the
+netlist to match the RTL for every value those tiles could return, which
+also shows that they were unread. The first two synthesis stages still hold
+these tiles and cannot guide the proof, so the checker starts from later
+stages.
+
+``make gls_<build>`` runs the netlist in the simulator with the ASAP7 RVT
+cell models, without timing, and with our own models of the register-file
+and RAM macros in ``dv/gls``. The macro models return X from the cycle after
+any cycle without a read (and after a write for the single-port RAMs),
+because the macros give no data then. A wrapper that used such data would
+pass in RTL simulation and fail here. We checked this with a short testbench
+on a copy of each wrapper changed to pass the macro output through without
+its hold register, and the held data came out as X. The target runs two tests from
+``dv/gls/test_gls.py`` in one simulation.
+
+The first test starts from the simulator's four-state power-up, where every
+flop and macro word is X. It drives every input to 0 except ``s_axi_rready``
+and ``s_axi_bready`` (held at 1) and ``rst_n`` (held low for 10 cycles), then
+releases reset and idles for 1,000 cycles. Every control output below must be
+0 or 1 at the end of reset and at every cycle after it, and ``tl_ready`` must
+rise. Any X or Z fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Control outputs checked
+   * - AXI slave
+     - ``s_axi_arready``, ``s_axi_awready``, ``s_axi_wready``,
+       ``s_axi_rvalid``, ``s_axi_bvalid``
+   * - AXI master (bridge build)
+     - ``m_axi_arvalid``, ``m_axi_awvalid``, ``m_axi_wvalid``,
+       ``m_axi_rready``, ``m_axi_bready``
+   * - Link
+     - ``tl_tx_d_valid``, ``tl_tx_h_valid``, ``tl_rx_credit_vc0``,
+       ``tl_rx_credit_vc1``, ``tl_ready``
+   * - Power and registers
+     - ``lp_req``, ``apb_pready``, ``apb_pslverr``, ``irq``
+
+As a check of the check, the same sequence with ``rst_n`` held high left 11
+of these outputs at X on the requester netlist, and the test failed as it
+should.
+
+The second test reuses the top-level environment of ``dv/tb`` and touches
+only top-level ports, so it runs unchanged on a netlist. After the usual
+bring-up over APB, the requester build takes 200 random reads and writes of
+1 to 4 beats on 24 IDs and 16 destinations, with R and B backpressure. The
+bridge build takes 120 such requests and 120 inbound reads and writes from
+four far sources into local memory. Responses, data, counters and the tag
+count are checked against the reference model in ``dv/model`` as in the RTL
+tests.
+
+Results on the netlists of ``make synth``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Result
+     - Run time
+   * - ``eqcheck_requester``
+     - fails: no answer within a budget of 2,100 s
+     - 37 min (checker 2,093 s, 8.6 GB peak)
+   * - ``eqcheck_bridge``
+     - not run
+     - none
+   * - ``gls_requester``
+     - both tests pass
+     - 15 min (reset from X 277 s, traffic 532 s)
+   * - ``gls_bridge``
+     - both tests pass
+     - 23 min (reset from X 245 s, traffic 1,093 s)
+
+The run times were taken on a shared machine under heavy load and include
+compilation. The netlist simulation runs at about one to two clock cycles per
+second, which is why the traffic tests are short.
+
+The equivalence check of the requester build has not given an answer yet.
+The run above was started with ``EQCHECK_BUDGET_S=2100`` and ended with no
+relation found between the registers of the two designs. The checker
+suggests naming ``rst_n`` as the reset, so that the designs are compared
+only from states reached after reset, and that is the next step. Two earlier
+runs with the same inputs were stopped by hand after about 1,100 s each. A
+run that pairs registers one to one by name also ended without an answer
+(1,349 s), because some registers of the netlist have no partner in the RTL.
+The bridge build was not checked, because one run of the requester build
+alone needed 8.6 GB and the shared machine could not hold two.
+
 Paths restructured for timing
 -----------------------------
 
