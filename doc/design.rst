@@ -89,10 +89,19 @@ When the free list is empty, ingress waits while any tag is PENDING or OUTSTANDI
 
 The TX stage takes the request queue in order. Reads and drain markers go to the header lane and writes to the data lane with their buffered beats. A head whose tag is ABORTED_UNSENT is discarded. A PENDING head whose destination is FAILED is first aborted by the table, which completes it with NOT_SENT, and is then discarded. Otherwise the head waits for credit and a session, and goes out on the table's grant.
 
+Error log records
+-----------------
+
+A timeout abort is captured by the table with its error code, tag, generation and destination. The AXI ID and address live in the context RAM, whose single read port the matcher uses for every response header, so the record cannot always be finished at once. ``atl_ort_log`` keeps the captured records in an 8-entry queue of flops, lane 0 ahead of lane 1 when both capture in one cycle. In every cycle in which the matcher leaves the port idle, the oldest entry reads its context, leaves the queue and goes to the register block one cycle later with the read data.
+
+A link that delivers a response header in every cycle, even stale ones that no request asked for, would keep the port busy for good, so the wait is bounded. A counter in ``atl_ort_log`` counts the cycles the oldest entry has waited. When it reaches LOG_WAIT_LIMIT (16, a parameter of ``atl_ort``) we set a steal flop, which drives ``ctx_steal`` on the matcher interface for exactly one cycle. The matcher holds ``rx.ready`` low while ``ctx_steal`` is high, so in that cycle it takes no beat, the port is idle and the entry reads. The RX queue keeps the beat and its credit, so the stall only delays it. Because the steal comes straight from a flop, no path from the table reaches the matcher's ready within the cycle. With no entry waiting the matcher keeps its one beat per cycle, and under full-rate responses each record costs one matcher cycle, at most one in 17. The queue is as deep as the log, so a full queue would fill an empty log by itself, and a capture that finds it full would find the log full too unless software pops in the meantime. For example, with 12 timeouts on consecutive cycles under full-rate responses, the first 8 wait in the queue and the last 4 are dropped and counted. The 8 records then reach the log one every 17 cycles while the responses go on, or one per cycle once they pause.
+
+A queued tag can be released while it waits (a late response or a drain, once its abort has been returned on AXI), and a new allocation would then overwrite its context. We hold back neither the release nor the free-list head, because both would put comparators on the release and allocation paths, which are among the tightest in the block. Instead the queue compares each tag pushed into the free list with its entries and marks a match. While any valid entry is marked, the table offers no tag at all. The mark is a flop set in the cycle after the push, and the free FIFO needs at least that long to show the tag at its head. The block ends in the cycle after the entry's context read, so the allocation's write never meets the read. The case is rare, because it needs the late response and the AXI return both to land while the record waits, and it costs only a pause in allocation until the record has read its context. With the steal that pause ends within LOG_WAIT_LIMIT cycles of the record becoming the oldest, whatever the link delivers.
+
 Response path
 -------------
 
-The link's VC 1 RX queue feeds the matcher one beat per cycle. The matcher reads the tag's context, hands the header to the table for its verdict one cycle later and holds the data one stage for it. Claimed read data goes into reorder-buffer slots, one per beat. A read reserves its beats at allocation, so a slot is always free when its data arrives and the RX queue never backs up behind the reorder buffer.
+The link's VC 1 RX queue feeds the matcher one beat per cycle, except in a steal cycle of the error log queue. The matcher reads the tag's context, hands the header to the table for its verdict one cycle later and holds the data one stage for it. Claimed read data goes into reorder-buffer slots, one per beat. A read reserves its beats at allocation, so a slot is always free when its data arrives and the RX queue never backs up behind the reorder buffer.
 
 Reorder buffer
 --------------
@@ -106,16 +115,20 @@ The R engine returns one 64 B read per cycle, on a single ID and on many. While 
 Timeouts
 --------
 
-A global timebase ticks every TIMEBASE_DIV cycles. Each of the four classes has a 6-bit epoch counter that advances every EPOCH_TICKS ticks, so its epoch is E = EPOCH_TICKS x TIMEBASE_DIV cycles and its timeout is T = 32E. No counter per entry runs. Each timer entry stores the issue epoch, and the sweep reads the timer RAM one word of eight entries per cycle. An entry that is live and 33 or more epochs old is due, because age 33 means more than 32E = T has passed. The sweep never stalls. It sets due entries in an expired map, and two lanes, one for reads and one for writes, take one abort each per cycle to the table. The maps are masked every cycle with the table's live and quarantined vectors, so a mark on a tag that was answered or released is gone before the tag can be reused.
+A global timebase ticks every TIMEBASE_DIV cycles. Each of the four classes has a 6-bit epoch counter that advances every EPOCH_TICKS ticks, so its epoch is E = EPOCH_TICKS x TIMEBASE_DIV cycles and its timeout is T = 32E. No counter per entry runs. Each timer entry stores the issue epoch, and the sweep reads the timer RAM one word of eight entries per cycle. An entry that is live and 33 or more epochs old is due, because age 33 means more than 32E = T has passed. The sweep never stalls. A word read in one cycle is judged in the next, and its due entries are registered and set into an expired map in the cycle after that. Two lanes, one for reads and one for writes, take one abort each per cycle from the map to the table.
+
+A mark must never outlive its request, because the table would apply it to the next request on the tag. We keep a mark only while its tag is live (quarantined, for a release walk) in the judge cycle, in the cycle it enters the map and in every cycle it stays there, and a lane takes only a tag that is live in the cycle it is offered and in the cycle it reaches the table. Between two requests a tag is free for at least one cycle, so a state that holds over two cycles in a row belongs to one request. For example, if a due tag is answered in its judge cycle and reallocated in the next, the registered mark meets the free cycle when it enters the map and is dropped.
+
+An allocation is registered for a cycle before it is written to the timer RAM, so the RAM's write port moves only when a tag is allocated and sits still while the block is idle. The RAM returns the old word when it is written in the cycle it is read. An allocation made one cycle before the read or in the read cycle is therefore forwarded from the write register into the judge stage. An allocation in the judge cycle needs no forwarding, because its tag is free in that cycle and its old entry is masked.
 
 At the smallest T (E = 105 cycles, T = 3,360 cycles, 1.25T = 4,200) an entry is found by 33E + 64 = 3,529 cycles after issue, and its error then waits only for the error beats of other aborted reads, which the read-beat reservation bounds to 512. The sweep runs only while a tag is live or a walk is pending, so the timer RAM sits still when traffic does.
 
-The sweep also runs destination walks. Up to four destinations join a pass at word 0 and leave it at its end. An abort walk aborts every live entry of its destination, and a release walk releases every QUARANTINED one.
+The sweep also runs destination walks. Up to four destinations join a pass at word 0 and leave it at its end. An abort walk aborts every live entry of its destination, and a release walk releases every QUARANTINED one. A walk sees every entry allocated up to the cycle in which its word is read. Its hits pass through the same mark stage as due entries, and the walk reports done only once its last word has left the stage and its map is empty.
 
 Destination health
 ------------------
 
-Each destination has a state and a 4-bit strike counter in flops, so strikes and clears never compete for a RAM port. A successful timeout adds a strike and a claimed response clears the destination's strikes. Entering FAILED starts an abort walk, writes one log record and raises the interrupt. A drain sends a marker through the request queue behind every earlier request. Its answer starts a release walk, and the destination stays DRAINING until that walk has finished, so no new request to it can be released by the old walk.
+Each destination has a state and a 4-bit strike counter in flops, so strikes and clears never compete for a RAM port. A successful timeout adds a strike and a claimed response clears the destination's strikes. Entering FAILED starts an abort walk, writes one log record and raises the interrupt. A drain sends a marker through the request queue behind every earlier request. Its answer starts a release walk, and the destination stays DRAINING until that walk has finished, so no new request to it can be released by the old walk. An answer that no drain slot takes (wrong marker, source or session, or a drain that is no longer waiting) gives a drop pulse on a port of its own one cycle later, which the register block counts in ``CNT_DRAIN_DROPPED``.
 
 Completer
 ---------

@@ -81,21 +81,21 @@ the more pessimistic of the two. Neither replaces a timed layout.
      - Worst slack by report_checks (ps)
      - Total negative slack (ps)
    * - requester
-     - 410,945
-     - 65,824
-     - 78,977
+     - 410,294
+     - 66,192
+     - 79,119
      - 241
-     - +45
-     - -161.6
-     - -22,332
+     - +36
+     - +69.9
+     - 0
    * - bridge
-     - 526,567
-     - 92,911
-     - 100,849
+     - 531,390
+     - 93,414
+     - 101,185
      - 293
-     - +23
-     - -197.7
-     - -34,787
+     - +19
+     - +44.6
+     - 0
 
 By the layout estimate the latest path of both builds is an APB read, from
 ``apb_paddr`` or a register select flop to ``apb_prdata``. That path has only
@@ -263,7 +263,9 @@ Paths restructured for timing
 -----------------------------
 
 These structures were changed in the RTL because they missed the clock at
-full size. Keep them in mind when editing the logic around them.
+full size. Keep them in mind when editing the logic around them. Each slack
+in the table is the ``report_checks`` figure of the ``make synth`` flow on the
+RTL before the change.
 
 .. list-table::
    :header-rows: 1
@@ -292,44 +294,232 @@ full size. Keep them in mind when editing the logic around them.
      - The write enable comes from the five release valids instead of an OR
        over the 512 decoded bits. The path starts at ``rst_n``, which gates
        ready signals upstream, and was at -152 ps.
+   * - ``rst_n`` through the link's TX lane readies to the ingress send, the
+       write-data buffer's read enable and hold row, the free list's pending
+       set and the table's link state
+     - ``atl_link``
+     - The TX side takes the registered ready (``ready_q``) in place of
+       ``tl_ready``. The two differ only in the first cycle of a reset, whose
+       effects the reset clears, and ``tl_ready`` at the port is still low in
+       reset. It was at -197.7 ps (bridge) and -120.6 ps (requester).
+   * - Free-slot search to the completer's timer stamps and drain sources
+     - ``atl_completer_slots``
+     - The slot for the next allocation is picked a cycle ahead and held in a
+       register. The search skips the held slot, so its pick is still idle
+       when it is used. It was at -76.8 ps.
+   * - Round-robin pick to the clear of the free list's pending set
+     - ``atl_ort_free``
+     - The pick stays one-hot up to the clear, without the encode to a tag
+       and the decode back. It was at -21.8 ps in the requester build.
+   * - Free-list head to allocation, the generation read and the timeout
+       engine
+     - ``atl_ort_free``
+     - The head tag and its valid come from a head register in front of the
+       reset-time counter and the FIFO, and the init flag has a flop of its
+       own. The select between the counter and the FIFO drove the head tag
+       from a single small gate and was at -162.9 ps (requester) and -121.5
+       ps (bridge) into the ingress pipeline.
+   * - Allocation to the timeout engine's expired map (``expired_q``)
+     - ``atl_timeout``
+     - The timer forwarding selects are decoded in the read cycle, from a
+       one-hot copy of the write slot. It was at -161.6 ps in the requester
+       build.
 
-After these changes the completer's AR and AW queue entries are at +32 ps by
-``report_checks``. The free list's pending set is at +207 ps in the requester
-build and is not among the 500 worst endpoints of the bridge build (+163 ps
-and better). Note that the pending-set path had already met the layout
-estimate before its change, because the estimate starts port paths after the
-input buffer and the clock tree rather than at the full 1,200 ps.
+After these changes no path from ``rst_n`` and none into the write-data
+buffer, the completer or the free list's pending set is among the failing
+endpoints of either build. Note that the ``rst_n`` paths had already met the
+layout estimate, because the estimate starts port paths after the input
+buffer and the clock tree rather than at the full 1,200 ps.
 
 Remaining paths
 ---------------
 
-Both builds meet the clock by the layout estimate. By ``report_checks`` three path groups still miss. They may close after placement and repair, but they are structures that we should fix in the RTL before layout. The register block's log-drop count, which missed by 40.4 ps in an earlier run, now counts a cycle late and is no longer among them.
+No path misses the clock in either build, by the layout estimate or by
+``report_checks``. The tightest paths by ``report_checks`` are listed below.
 
 .. list-table::
    :header-rows: 1
 
-   * - Start
+   * - Build
+     - Start
      - End
      - Slack (ps)
-     - RTL
-     - Suggested change
-   * - ``u_ingress.u_pipe.s3`` (requester), ``u_ort.u_free.init_count_q`` (bridge, earlier run)
-     - ``u_timeout.expired_q``
-     - -161.6
-     - ``rtl/timeout/atl_timeout.sv``. An allocation reaches the expired-map update in the same cycle through the table's live vector and the forwarding of the timer write.
-     - Register the tag-state inputs of the expired-map update, and keep the free list's init flag in a flop of its own
-   * - ``rst_n``
-     - ``u_ingress.u_wbuf.u_data`` macro read-hold row (bridge)
-     - -197.7
-     - ``rtl/ingress/atl_ingress_wbuf.sv`` and ``rtl/common/atl_ram_1r1w.sv``. ``rst_n`` gates WREADY, and the W handshake then reaches the write-data buffer's read enable and its hold row within the cycle.
-     - Take the buffer's read decision from registered state only
-   * - ``rst_n``
-     - ``u_ort.u_free.pending_q`` (bridge)
-     - -118.6
-     - ``rtl/ort/atl_ort_free.sv``. ``rst_n`` gates ready signals upstream, and release events reach the pending set in the same cycle.
-     - Register the release events before the pending set
+   * - requester
+     - ``apb_paddr``
+     - ``apb_prdata``
+     - +69.9
+   * - bridge
+     - ``u_completer.u_r_slice.rd_ptr``
+     - ``u_completer.u_lists`` list heads (``head_q``)
+     - +44.6
+   * - bridge
+     - ``apb_paddr``
+     - ``apb_prdata``
+     - +46.8
 
-``rst_n`` has the full 1,200 ps input budget in the constraints, as any other input, although in the SoC it comes from a reset synchronizer flop. Two of the three groups start there.
+Note that the ``report_checks`` figure moves by a few hundred picoseconds
+with the sizing of a few large nets. Before the timeout engine registered the
+inputs of its expired-map update, a run of the bridge build missed by
+400.2 ps on paths from a destination bit of the allocation stage
+(``u_ingress.u_pipe.s3``). That bit selects the health manager's 1,024-way
+state read for the allocation-time check, and a single small inverter drove
+the whole select net (about 740 ps). If that path comes back, the change that
+removes it is to read the health state for allocation one stage earlier and
+register it, with a way to catch a state change in the cycle between.
+
+``rst_n`` has the full 1,200 ps input budget in the constraints, as any other
+input, although in the SoC it comes from a reset synchronizer flop.
+
+Layout
+------
+
+Both builds are laid out whole, at full size, from the netlists that ``make
+synth`` writes. ``make pnr`` synthesizes each build, runs the stock
+OpenROAD-flow-scripts for ASAP7 from ``$(FLOW_HOME)`` on that netlist with
+``syn/pnr/config.mk`` and the layout constraints ``syn/pnr/atl_layout.sdc``,
+and then checks the finished layout. The tool that runs the flow is named in
+``tools/README.rst``. The target runs outside CI.
+
+We lay out the full sizes rather than reduce the parameters or split the
+design by units. The requester build (410,945 cells and 127 macros) went
+from netlist to a clock tree in about 25 minutes on a shared machine, so a
+whole build fits in one run. The sizes are localparams of ``atl_pkg``, so a
+reduced layout would need its own package.
+
+Each run starts from an empty folder ``build/pnr/<build>``. The routed
+netlist is copied to ``build/pnr/<build>/<top>.v``, which the Makefile names
+``PNR_NETLIST_<build>`` for the equivalence check and the netlist simulation.
+The flow's own results, reports and logs sit below that folder, and the
+figures are kept in ``summary.txt``. To lay out a netlist that is already
+there without synthesizing it again, run ``make pnr_requester -o
+synth_requester`` (or the same for the bridge).
+
+Settings
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``CORNERS``
+     - ``WC BC``
+     - Setup and hold are signed off at the slow (0.63 V, 100 C) and the fast
+       (0.77 V, 25 C) corner. ``WC_LIB_FILES`` and ``BC_LIB_FILES`` add the
+       macro libraries to the cell libraries of each corner.
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - ``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46``,
+       ``fakeram_512x8``
+     - The macros that the RAM wrappers pick in either build.
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - The platform has abstracts of these macros but no GDS.
+   * - ``MACRO_PLACE_HALO``
+     - 2 um by 2 um
+     - The macros are small (none is over 8.4 um wide or 42 um tall). With the
+       platform's 10 um halo, the 127 macros of the requester build would
+       keep about 140,000 um² free of cells if no halos overlapped, against
+       a core of 178,600 um².
+   * - ``CORE_UTILIZATION``
+     - 45 %
+     - This gives a core of about 427 um square for the requester build,
+       with room for the hold buffers and the clock tree.
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - The platform's value.
+
+Note that each macro has a single Liberty file, so the macros have the same
+timing at both corners.
+
+Constraints
+~~~~~~~~~~~
+
+The layout keeps the budgets of synthesis: a 3,000 ps clock on ``clk``, and
+on every other port a max delay of 1,200 ps and a min delay of 0. Two things
+differ from ``syn/atl.sdc``.
+
+The port delays are given on a virtual clock, ``clk_ports``, with the period
+of ``clk``. A hook after the floorplan has the router align its latency with
+the arrival of our clock tree from then on (the early latency with the
+soonest arrival at a register), as if the neighbours' flops were on a tree
+like ours. The hook lives in ``tools/``, because the command is the
+router's own. Against an ideal clock
+every input path carries the whole insertion delay of the tree (about 620 ps
+in the requester build) as a hold miss, which hold buffers cannot repair.
+
+The constraints create each clock only if it is not there yet, because the
+flow reads the file again (see below) and a new clock would drop the
+alignment.
+
+``rst_n`` is left untimed until its port and the cells on it are placed.
+Before then the flow has taken the reset tree apart, and timing one net with
+thousands of loads would only steer placement at it. A hook
+(``syn/pnr/time_reset.tcl``) reads the constraints again before the clock
+tree is built, so from then on ``rst_n`` has the same budget as every other
+input.
+
+Sign-off check
+~~~~~~~~~~~~~~
+
+After extraction a second hook (``syn/pnr/signoff.tcl``) writes the worst
+setup and hold end at each corner and counts the signal nets with two or
+more pins and no wire. ``syn/pnr/pnr_report.py`` reads these reports and the
+router's DRC count and prints the figures. A layout passes when every net is
+routed, the router leaves no DRC violation, and neither corner has negative
+setup or hold slack. The script fails on a missing report or a value it
+cannot read, and ``make pnr`` fails with it.
+
+Results
+~~~~~~~
+
+No layout has been routed yet, so there are no sign-off figures. The
+requester build went through placement and the clock tree with the flow and
+settings of ``make pnr`` in two tries (the flow was resumed at the clock tree
+by hand after a hook was fixed), and the figures below are those after the clock tree and its
+repair, timed with estimated parasitics (worst over both corners). The
+bridge build (526,567 cells) was placed once, through detailed placement,
+and has no clock tree yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Ports timed against
+     - Setup WNS (ps)
+     - Setup failing ends
+     - Hold WNS (ps)
+     - Hold failing ends
+   * - requester
+     - the ideal ``clk``
+     - +52
+     - 0
+     - -616.6
+     - 11,656 before repair, worst not moved
+   * - requester
+     - ``clk_ports`` aligned with the tree
+     - -234.9
+     - 44
+     - -163.0
+     - 529
+
+In the second try the tree reached the registers at 451 to 568 ps, and the
+router gave ``clk_ports`` an early latency of 281 ps and a late one of
+569 ps. The worst setup ends are the APB read outputs (``apb_prdata``),
+which have only 600 ps of logic between the port budgets, as in synthesis.
+The worst hold ends are ``apb_pready`` and ``apb_pslverr``. Hold repair
+reported that the rows were too full where 920 of its fixes wanted cells,
+and the room it made cost 24 ps of setup. A lower ``PLACE_DENSITY`` or
+``CORE_UTILIZATION`` is the next setting to try.
+
+The second try went on through global routing, which ended with an overflow
+of 484 tracks on 472 gcell edges (0.4% of the die over capacity). Repair
+after global routing left hold at -230.2 ps and setup at -304.2 ps, again at
+the APB ports, and the run was stopped before detailed routing.
+
+Macro placement took about 3 minutes, global placement 9 and the clock tree
+with its repair 11 for the requester build, on four threads of a shared
+machine.
 
 What was run and what was not
 -----------------------------

@@ -191,6 +191,44 @@ To hit a response and a timeout in the same cycle we do not need to see inside t
 
 ``make test_timeout``, ``make test_health`` and ``make test_review`` run the three modules, and ``make timeout_window`` and ``make fail_target`` the two targets. Results go to ``build/tb_health`` unless ``TB_HEALTH_BUILD`` says otherwise.
 
+Error log and drain answers
+---------------------------
+
+``make test_log`` runs ``dv/tb/test_log.py`` on the requester build. The burst tests send ten requests back to back, one per AXI ID, to two silent destinations, and stream 64 B reads to four other destinations from shortly before the first timeout until the last. Class 0 runs at EPOCH_TICKS 420, so the ten allocations share one epoch unless an epoch boundary falls inside the few cycles they take. They then fall due in one sweep pass and abort one per cycle on each lane while a response beat arrives on VC 1 in most cycles. The test fails if the ten error completions spread over more than one sweep pass (64 cycles plus one per request), because the burst would then no longer test what it claims.
+
+Software does not pop during the burst. The log is read once the stream has stopped, because the table may hold its records while responses arrive. It must then hold 8 records, and LOG_OVERFLOW must read 2. Tag and generation come from the request messages that the link model saw, and destination, AXI ID and address from the AXI request and the address map. The specification does not order aborts that fall due together, so we take the order from the error completions. Each request is alone on its ID and R and B are always ready, so each channel returns its errors in abort order. R and B may return in either order, so the records must be a merge of the oldest reads in R order and the oldest writes in B order. After the last pop the log registers read 0 and LOG_NOT_EMPTY is clear.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``test_log_burst_reads``
+     - ten reads time out within a sweep pass, responses flowing to other destinations
+     - no record lost while the log has room, the 8 oldest in order, LOG_OVERFLOW, every record field
+   * - ``test_log_burst_mixed``
+     - five reads and five writes, so both abort lanes write records in the same cycles
+     - the same, with READ_TIMEOUT and WRITE_UNKNOWN records
+   * - ``test_log_unsent_burst_with_tag_reuse``
+     - held reads in a class with a long epoch take every tag but six and VC 0 credit stops, six reads time out unsent while stale responses arrive every cycle, and a seventh read waits for a tag
+     - NOT_SENT records keep their own ID and address although their tags come free while the records are queued, and the waiting read then takes one of them
+   * - ``test_log_late_release_with_tag_reuse``
+     - the same with the six reads sent to a silent destination, whose late responses arrive among the stale ones once the timeouts have returned on AXI
+     - READ_TIMEOUT records keep their own request although a late response frees the tag while the record is queued
+   * - ``test_drain_answer_dropped_count``
+     - an answer with the marker number of no drain in flight, then the right answer and a copy of it 4 cycles later, then an answer that arrives after its drain timed out (DRAIN_TIMEOUT 600), then ``CNT_CLEAR`` and an answered drain
+     - ``CNT_DRAIN_DROPPED`` counts every dropped answer and never a correct one, a dropped answer changes neither the drain nor the quarantine, ``CNT_CLEAR`` clears the count
+   * - ``test_drain_answer_wrong_source_or_session``
+     - answers from another node and with another session while a drain waits, then the right answer
+     - both are dropped and counted, and the drain still finishes on the right one
+   * - ``test_drain_answer_meets_timeout``
+     - DRAIN_TIMEOUT 600 with IDLE_CYCLES 0, a bisection of the answer's arrival around the timeout and the four cycles on each side, each run from reset with START_DRAIN at the same cycle
+     - every run ends either answered (HEALTHY, ``CNT_DRAIN_DONE`` 1) or timed out (FAILED, ``CNT_DRAIN_TIMEOUT`` and ``CNT_DRAIN_DROPPED`` 1), never both or neither, and the outcome switches once
+   * - ``test_drain_started_in_low_power``
+     - START_DRAIN on a failed destination while ``lp_req`` and ``lp_ack`` are high
+     - the waiting marker makes the block leave low power and goes out, and the drain finishes
+
 Bridge build, power, reset and registers
 ----------------------------------------
 
@@ -232,8 +270,8 @@ A third set of tests runs on ``atl_bridge_top`` as well. ``dv/tb/atl_bridge_env.
    * - ``test_power_link_leaves``, ``test_power_quarantine_holds``
      - the link layer leaving on its own, and a quarantined tag keeping the block out of low power
      - low power
-   * - ``test_reset_alone``, ``test_reset_mid_traffic``, ``test_reset_twice_quickly`` (both builds)
-     - no port takes a transfer or returns a credit in reset, full credit return when tl_ready rises, responses from before the reset dropped as stale, AR, AW and APB accesses in the first cycle after reset
+   * - ``test_reset_alone``, ``test_reset_mid_traffic``, ``test_reset_twice_quickly``, ``test_reset_write_first_cycle`` (both builds)
+     - no port takes a transfer or returns a credit in reset, full credit return when tl_ready rises, responses from before the reset dropped as stale, AR, AW, W and APB accesses started in the first cycle after reset and completed, and AR, AW and W held valid through reset taken on the first edge that samples ``rst_n`` high
      - reset, R11, R12
    * - ``test_regs_access``, ``test_regs_interrupts``, ``test_regs_log_overflow``
      - every register's reset value and access type from the register header, write-one-to-clear interrupts and irq, the error log and its overflow count
@@ -242,7 +280,70 @@ A third set of tests runs on ``atl_bridge_top`` as well. ``dv/tb/atl_bridge_env.
      - toggle coverage of the table, timer and reorder storage over 50,000 idle cycles after traffic
      - idle target
 
+Cover points
+------------
+
+Each cover point below must be hit at least once by ``make coverage``, and the run fails on one that is never hit or is in no build. The first group is bound to the shared core (``atl_core_cover``) and to the request queue head (``atl_ingress_tx_cover``) in the coverage builds of both tops. The second group sits in the bound checkers of the units, so the unit benches reach them too. The counts are read from Verilator's coverage data.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover point
+     - Event
+     - Expected from
+   * - ``c_response_meets_timeout``
+     - A response reaches the table in the cycle a timeout abort names the same tag
+     - ``test_response_meets_timeout``, ``test_r4_same_cycle_exactly_once``
+   * - ``c_late_response``
+     - A late response to a quarantined tag is counted and releases the tag
+     - ``test_timeout_silent_destination``, ``test_late_response_after_generation_wrap``
+   * - ``c_fail_while_waiting_credit``
+     - The head of the request queue waits for its lane, then is aborted because its destination failed
+     - ``test_fail_while_waiting_for_credit``
+   * - ``c_write_unknown``
+     - A write completes with WRITE_UNKNOWN
+     - ``test_write_timeout_unknown``
+   * - ``c_late_response_in_drain``
+     - A late response arrives while a drain is in progress
+     - ``test_drain_with_late_responses``
+   * - ``c_all_tags_outstanding``
+     - No tag is free
+     - ``test_fail_target``, ``test_tags_quarantined``
+   * - ``c_all_tags_quarantined``
+     - All 512 tags are quarantined
+     - ``test_tags_quarantined``
+   * - ``c_stale_response``, ``c_duplicate_response``, ``c_malformed_response``
+     - The matcher drops a stale, a duplicate and a malformed response
+     - ``test_bad_responses``
+   * - ``c_dest_suspect``, ``c_dest_failed``
+     - A destination turns SUSPECT, and FAILED
+     - ``test_strikes_suspect_then_failed``
+   * - ``c_drain_done``, ``c_drain_timeout``
+     - A drain answer re-admits a destination, and a drain times out
+     - ``test_drain_after_walk``, ``test_drain_timeout``
+   * - ``c_completer_local_timeout``, ``c_completer_late_dropped``
+     - The completer answers with a local timeout, and drops the late local response
+     - ``test_bridge_local_timeout``
+   * - ``c_low_power``
+     - The link layer acknowledges the low-power request
+     - ``test_power_idle_entry``
+   * - ``c_reads_back_to_back``, ``c_write_beats_back_to_back``
+     - Read requests on the header lane, and write beats on the data lane, in consecutive cycles
+     - ``test_random_traffic``, unit ``ingress``
+   * - ``c_head_abort``, ``c_buffer_full``
+     - A queued request is aborted at the head, and the write-data buffer is full
+     - unit ``ingress``
+   * - ``c_back_to_back_claims``
+     - The matcher claims responses in consecutive cycles
+     - ``test_random_traffic``
+   * - ``c_both_lanes``, ``c_walk_done``
+     - Both abort lanes of the timeout engine are busy in one cycle, and a destination walk finishes
+     - unit ``timeout``, ``test_dest_fail_and_drain``
+   * - ``c_refused``, ``c_all_drains``
+     - A health command is refused, and every drain slot is busy
+     - unit ``health``
+
 Running
 -------
 
-``make test`` runs every unit test and every top-level functional test on the simulator named in ``tools/``, and ``SIM=verilator`` runs the same tests on Verilator. The model's own unit tests run as ``test_model``. The measurement targets run separately: ``make perf`` and ``make perf_bridge`` print one line per case, such as ``perf one_id: 100.00``, and fail below 95%, ``make timeout_window`` prints the earliest and latest completion per setting in units of T, ``make fail_target`` prints the worst completion time after the failure, and ``make idle_target`` prints the toggles seen in storage. Results go to ``build/`` unless ``BUILD`` says otherwise.
+``make test`` runs every unit test, every top-level functional test and the five measurement targets on the simulator named in ``tools/``, apart from ``idle_target`` and the link and table unit benches, which always run on Verilator. ``SIM=verilator`` runs the same tests on Verilator. The model's own unit tests run as ``test_model``. The targets run in parallel, ``TEST_JOBS`` at once (the number of cores by default), each with its output in ``build/results/<target>.log``. Each measurement target fails on a miss of its requirement and can also be run alone: ``make perf`` and ``make perf_bridge`` print one line per case, such as ``perf one_id: 100.00``, and fail below 95%, ``make timeout_window`` prints the earliest and latest completion per setting in units of T and fails outside T to 1.25T, ``make fail_target`` prints the worst completion time after the failure and fails above 1,500 cycles, and ``make idle_target`` prints the toggles seen in storage and fails on any. Results go to ``build/`` unless ``BUILD`` says otherwise.

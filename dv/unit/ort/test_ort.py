@@ -40,6 +40,8 @@ def unpack(value, fields):
     return out
 
 
+LOG_QUEUE_DEPTH = 8
+LOG_WAIT_LIMIT = 16
 LOG_FIELDS = [("code", 4), ("tag", 9), ("gen", 4), ("dest", 10), ("id", 8), ("addr", 64)]
 
 
@@ -72,8 +74,16 @@ class Table:
         self.available = set(range(n))
         self.completed = set()
         self.reset_order = list(range(n))
-        self.log_slot = None
-        self.log_reading = False
+        self.log_queue = []
+        self.log_out = None
+        self.log_wait = 0
+
+    def steal_due(self):
+        """True in a cycle where the oldest record has waited its limit and takes the port."""
+        return len(self.log_queue) > 0 and self.log_wait >= LOG_WAIT_LIMIT
+
+    def queued_tags(self):
+        return {record[1] for record in self.log_queue}
 
     def idle(self, tag):
         return self.state[tag] == FREE and not self.ret_busy[tag]
@@ -105,6 +115,8 @@ class Table:
                "not_sent": 0, "log": None, "lost": [0, 0], "releases": []}
         start = list(self.state)
         new = list(self.state)
+        log_waiting = len(self.log_queue) > 0
+        assert not (self.steal_due() and port_busy), "port taken by the matcher in a steal cycle"
 
         # Send, discard and head abort
         tx = inp.get("tx")
@@ -156,22 +168,24 @@ class Table:
                     out["strike"][lane] = dest
                 record = (code, tag, self.gen[tag], dest, self.ctx[tag]["id"],
                           self.ctx[tag]["addr"])
-                if self.log_slot is None:
-                    self.log_slot = record
-                    self.log_fresh = True
+                if len(self.log_queue) < LOG_QUEUE_DEPTH:
+                    self.log_queue.append(record)
                 else:
                     out["lost"][lane] = 1
             else:
                 out["dest"][lane] = 1
 
-        # Log record: read in a cycle the matcher leaves the context port alone
-        if self.log_reading:
-            out["log"] = self.log_slot
-            self.log_slot = None
-            self.log_reading = False
-        elif self.log_slot is not None and not self.log_fresh and not port_busy:
-            self.log_reading = True
-        self.log_fresh = False
+        # Log record: the oldest queued record reads its context in a cycle the
+        # matcher leaves the port alone, and comes out one cycle later. A record
+        # queued in this cycle is not read before the next one. After waiting
+        # LOG_WAIT_LIMIT cycles it stalls the matcher for one cycle and reads.
+        out["log"] = self.log_out
+        self.log_out = None
+        if log_waiting and not port_busy:
+            self.log_out = self.log_queue.pop(0)
+            self.log_wait = 0
+        elif log_waiting:
+            self.log_wait += 1
 
         # Allocation and return done
         alloc = inp.get("alloc")
@@ -355,6 +369,7 @@ class Bench:
         if free_valid:
             tag = int(d.free_tag.value)
             assert tag in m.available, f"free list offers tag {tag}, which is in use"
+            assert tag not in m.queued_tags(), f"free list offers tag {tag} before its log read"
             assert int(d.free_gen.value) == (m.gen[tag] + 1) % 16, "free_gen is not gen + 1"
             if m.reset_order:
                 assert tag == m.reset_order[0], "reset order of the free list"
@@ -390,12 +405,18 @@ class Bench:
 
         # Receive stream
         if not self.beats and traffic and self.rng.random() < rates.get("rsp", 0.5):
-            msg = self.make_message()
+            if self.rng.random() < rates.get("stale", 0.0):
+                msg = stale_beat(self, self.rng.randrange(self.num_tags))
+                msg.update(marker=0, data=[self.rng.getrandbits(self.data_w)])
+                self.last_msg = msg
+            else:
+                msg = self.make_message()
             for index, data in enumerate(msg["data"]):
                 self.beats.append((msg, index))
+        ready = self.check_ready()
         accepted_beat = None
-        if self.beats and self.rng.random() < 0.9:
-            msg, index = self.beats.pop(0)
+        if self.beats and self.rng.random() < rates.get("beat", 0.9):
+            msg, index = self.beats[0]
             last = index == msg["beats_m1"]
             d.rx_valid.value = 1
             d.rx_sop.value = int(index == 0)
@@ -404,7 +425,11 @@ class Bench:
             d.rx_hdr.value = header(msg["mtype"], msg["tag"], msg["gen"], msg["session"],
                                     msg["src"], msg["len"], msg["status"], msg["marker"])
             d.rx_data.value = msg["data"][index]
-            accepted_beat = (msg, index)
+            if ready:
+                self.beats.pop(0)
+                accepted_beat = (msg, index)
+            else:
+                self.hit("beat_held")
         in_range = lambda msg: msg["tag"] < self.num_tags
         is_rsp = lambda msg: msg["mtype"] in (MSG_RD_RSP, MSG_WR_RSP) and in_range(msg)
         port_busy = accepted_beat is not None and accepted_beat[1] == 0 and \
@@ -463,6 +488,106 @@ class Bench:
             self.queue.pop(0)
         self.cycle += 1
 
+    async def directed_step(self, alloc=None, tx=None, lanes=(None, None), beat=None, ret=None,
+                            alloc_if_free=False):
+        """One cycle with the given events, checked against the model like a random cycle.
+
+        alloc is a context to allocate on the free-list head, tx a (tag, abort) pair for the
+        request queue head, lanes two (tag, kind, write, dest) events or None, and beat a
+        one-beat message for the receive stream. With alloc_if_free the allocation is made
+        only if the free list offers a tag. The result tells whether the beat was held back
+        (held) and which tag was allocated (allocated).
+        """
+        d = self.dut
+        m = self.model
+        await FallingEdge(d.clk)
+        self.idle_inputs()
+        inp = {"lanes": list(lanes)}
+        ready = self.check_ready()
+        allocated = None
+
+        if alloc_if_free and not int(d.free_valid.value):
+            alloc = None
+        if alloc is not None:
+            assert int(d.free_valid.value) == 1, "directed allocation without a free tag"
+            tag = int(d.free_tag.value)
+            gen = int(d.free_gen.value)
+            assert tag in m.available and tag not in m.queued_tags()
+            d.alloc_valid.value = 1
+            d.alloc_tag.value = tag
+            d.alloc_gen.value = gen
+            d.alloc_id.value = alloc["id"]
+            d.alloc_write.value = int(alloc["write"])
+            d.alloc_len.value = alloc["len"]
+            d.alloc_dest.value = alloc["dest"]
+            d.alloc_tclass.value = 0
+            d.alloc_prot.value = 0
+            d.alloc_addr.value = alloc["addr"]
+            inp["alloc"] = (tag, gen, alloc)
+            self.last_alloc_tag = tag
+            allocated = tag
+            if m.reset_order:
+                m.reset_order.pop(0)
+
+        if tx is not None:
+            d.tx_req_valid.value = 1
+            d.tx_req_abort.value = int(tx[1])
+            d.tx_req_tag.value = tx[0]
+            inp["tx"] = tx
+
+        port_busy = False
+        if beat is not None:
+            beat.setdefault("marker", 0)
+            beat.setdefault("data", [0])
+            d.rx_valid.value = 1
+            d.rx_sop.value = 1
+            d.rx_eop.value = 1
+            d.rx_beats_m1.value = 0
+            d.rx_hdr.value = header(beat["mtype"], beat["tag"], beat["gen"], beat["session"],
+                                    beat["src"], beat["len"], beat["status"], beat["marker"])
+            d.rx_data.value = beat["data"][0]
+            port_busy = ready and beat["mtype"] in (MSG_RD_RSP, MSG_WR_RSP) and \
+                beat["tag"] < self.num_tags
+
+        stage = self.stage1
+        if stage is not None and stage[0]["mtype"] in (MSG_RD_RSP, MSG_WR_RSP) and \
+                stage[0]["tag"] < self.num_tags:
+            stage[0]["ctx"] = m.ctx[stage[0]["tag"]] or {"write": 0, "len": 0, "dest": -1}
+            inp["rsp"] = stage[0]
+
+        fields = {"valid": 0, "tag": 0, "kind": 0, "write": 0, "dest": 0}
+        for lane, event in enumerate(lanes):
+            if event is None:
+                continue
+            tag, kind, write, dest = event
+            fields["valid"] |= 1 << lane
+            fields["tag"] |= tag << (lane * self.tag_w)
+            fields["kind"] |= kind << (2 * lane)
+            fields["write"] |= write << lane
+            fields["dest"] |= dest << (10 * lane)
+        d.lane_valid.value = fields["valid"]
+        d.lane_tag.value = fields["tag"]
+        d.lane_kind.value = fields["kind"]
+        d.lane_write.value = fields["write"]
+        d.lane_dest.value = fields["dest"]
+
+        if ret is not None:
+            d.ret_valid.value = 1
+            d.ret_tag.value = ret
+            inp["ret"] = ret
+
+        await ReadOnly()
+        before = list(m.state)
+        out = m.step(inp, self.session_valid, port_busy)
+        self.check_now(inp, out, before)
+        if stage is not None:
+            self.expect_matcher(stage, out)
+        self.stage1 = (beat, 0) if beat is not None and ready else None
+        out["held"] = beat is not None and not ready
+        out["allocated"] = allocated
+        self.cycle += 1
+        return out
+
     def expect_matcher(self, stage, out):
         msg, index = stage
         nxt = self.cycle + 1
@@ -490,10 +615,18 @@ class Bench:
 
     # Checks
 
+    def check_ready(self):
+        """The matcher takes a beat in every cycle but a steal cycle of the log."""
+        ready = int(self.dut.rx_ready.value)
+        assert ready == int(not self.model.steal_due()), \
+            f"matcher ready {ready} at cycle {self.cycle}, log wait {self.model.log_wait}"
+        if not ready:
+            self.hit("steal")
+        return ready
+
     def check_now(self, inp, out, before):
         d = self.dut
         m = self.model
-        assert int(d.rx_ready.value) == 1, "matcher stalled"
         assert int(d.tx_grant.value) == out["grant"], f"grant at cycle {self.cycle}"
         assert int(d.tx_discard.value) == out["discard"], f"discard at cycle {self.cycle}"
         accepted = int(d.lane_accepted.value)
@@ -702,11 +835,23 @@ async def test_random_events(dut):
         if phase == 1:
             # Reset in mid-traffic, then traffic again in the first cycle after it
             await bench.reset(cycles=2)
+
+    # Dense aborts under steady responses, so that the log queue fills and drops
+    for _ in range(1500):
+        await bench.cycle_step(rates={"lane": 0.9, "rsp": 1.0, "alloc": 0.9, "tx": 0.9,
+                                      "stale": 0.8, "beat": 0.97})
     await drain_and_reuse(bench)
     dut._log.info("corner cases reached: %s", bench.hits)
-    for name in ("response_and_abort", "grant_and_abort", "head_abort_and_lane",
-                 "multi_release", "log", "log_lost", "late_and_return", "claim", "late",
-                 "stale", "duplicate", "malformed", "duplicate_after_claim"):
+    corners = ["response_and_abort", "grant_and_abort", "head_abort_and_lane", "multi_release",
+               "log", "late_and_return", "claim", "late", "stale", "duplicate", "malformed",
+               "duplicate_after_claim", "steal", "beat_held"]
+    # Every queued record holds its own tag until its context is read, so with
+    # no more tags than queue entries a record can never be dropped
+    if bench.num_tags > LOG_QUEUE_DEPTH:
+        corners.append("log_lost")
+    else:
+        assert bench.hits.get("log_lost", 0) == 0
+    for name in corners:
         assert bench.hits.get(name, 0) > 0, f"corner case {name} never reached"
 
 
@@ -730,3 +875,227 @@ async def test_short_random_events(dut):
         await bench.cycle_step()
     for name in ("claim", "stale"):
         assert bench.hits.get(name, 0) > 0, f"no {name} verdict in the run"
+
+
+def fixed_ctx(bench, dest, write=False):
+    """A one-beat request context with a random ID and address."""
+    return {"write": write, "len": 0, "dest": dest, "id": bench.rng.randrange(256),
+            "addr": bench.rng.getrandbits(64) & ~0x3F}
+
+
+def stale_beat(bench, tag):
+    """A response header whose generation is old: it holds the context port and changes nothing."""
+    return {"tag": tag, "gen": (bench.model.gen[tag] - 1) % 16, "session": SESSION, "src": 0,
+            "mtype": MSG_RD_RSP, "status": 0, "len": 0, "beats_m1": 0}
+
+
+async def fill_outstanding(bench, count):
+    """Allocates count one-beat reads to destinations 0 to 3 and sends them."""
+    tags = []
+    for index in range(count):
+        await bench.directed_step(alloc=fixed_ctx(bench, index % 4))
+        tags.append(bench.last_alloc_tag)
+    for tag in tags:
+        await bench.directed_step(tx=(tag, False))
+    assert all(bench.model.state[tag] == OUTSTANDING for tag in tags)
+    return tags
+
+
+@cocotb.test()
+async def test_log_burst_port_busy(dut):
+    """Timeouts on both lanes on consecutive cycles while the matcher reads the context port every cycle."""
+    bench = await start(dut, 31)
+    m = bench.model
+    count = min(bench.num_tags, 12)
+    tags = await fill_outstanding(bench, count)
+    stream = [tag for tag in range(bench.num_tags) if tag not in tags] or tags
+
+    # Responses hold the port from here on
+    for index in range(2):
+        await bench.directed_step(beat=stale_beat(bench, stream[index % len(stream)]))
+
+    # One capture on lane 0 alone, then pairs, so that the queue reaches 7
+    # with a pair coming and then stays full
+    captured = []
+    lost = 0
+    plan = [(tags[0], None)] + [(tags[i], tags[i + 1]) for i in range(1, count - 1, 2)]
+    for index, (read_tag, write_tag) in enumerate(plan):
+        lanes = [(read_tag, ABORT_TIMEOUT, 0, m.ctx[read_tag]["dest"]), None]
+        if write_tag is not None:
+            lanes[1] = (write_tag, ABORT_TIMEOUT, 1, m.ctx[write_tag]["dest"])
+        out = await bench.directed_step(lanes=lanes,
+                                        beat=stale_beat(bench, stream[index % len(stream)]))
+        assert out["timeout"] == [1, int(write_tag is not None)]
+        assert out["log"] is None
+        for lane, tag in enumerate((read_tag, write_tag)):
+            if tag is None:
+                continue
+            if out["lost"][lane]:
+                lost += 1
+            else:
+                captured.append(tag)
+    total = len(captured) + lost
+    if total > LOG_QUEUE_DEPTH:
+        assert len(captured) == LOG_QUEUE_DEPTH and lost == total - LOG_QUEUE_DEPTH, \
+            f"{len(captured)} captures queued and {lost} lost"
+
+    # While the port stays busy a record leaves only by taking the port, once
+    # the oldest has waited its limit, and every such read holds back one beat
+    records = []
+    record_cycles = []
+    held = 0
+    for index in range(40):
+        out = await bench.directed_step(beat=stale_beat(bench, stream[index % len(stream)]))
+        held += int(out["held"])
+        if out["log"] is not None:
+            records.append(out["log"])
+            record_cycles.append(bench.cycle)
+    assert records, "no record read while the port was busy"
+    assert held == len(records), f"{held} beats held back for {len(records)} records"
+    gaps = [b - a for a, b in zip(record_cycles, record_cycles[1:])]
+    assert all(gap == LOG_WAIT_LIMIT + 1 for gap in gaps), f"records {gaps} cycles apart"
+
+    # Stream ends: the rest come out oldest first, one per cycle
+    for _ in range(LOG_QUEUE_DEPTH + 4):
+        out = await bench.directed_step()
+        if out["log"] is not None:
+            records.append(out["log"])
+    assert [record[1] for record in records] == captured, \
+        f"log records {[record[1] for record in records]} against captures {captured}"
+    assert all(record[0] in (ERR_READ_TIMEOUT, ERR_WRITE_UNKNOWN) for record in records)
+
+
+@cocotb.test()
+async def test_log_queued_tag_held(dut):
+    """A queued tag that is freed and reaches the free-list head is not handed out before its log read."""
+    bench = await start(dut, 37)
+    m = bench.model
+    d = dut
+
+    # Allocate every tag so that the free list hands out released tags next
+    tags = []
+    for index in range(bench.num_tags):
+        await bench.directed_step(alloc=fixed_ctx(bench, index % 4, write=bool(index % 2)))
+        tags.append(bench.last_alloc_tag)
+    for tag in tags:
+        await bench.directed_step(tx=(tag, False))
+    victim = tags[bench.num_tags // 2]
+    victim_ctx = dict(m.ctx[victim])
+    stream = [tag for tag in tags if tag != victim]
+
+    # Timeout while the port is busy, then its late response and its return
+    await bench.directed_step(beat=stale_beat(bench, stream[0]))
+    out = await bench.directed_step(
+        lanes=[(victim, ABORT_TIMEOUT, int(victim_ctx["write"]), victim_ctx["dest"]), None],
+        beat=stale_beat(bench, stream[1]))
+    assert out["timeout"][0] == 1 and m.state[victim] == QUARANTINED
+    late = {"tag": victim, "gen": m.gen[victim], "session": SESSION, "src": victim_ctx["dest"],
+            "mtype": MSG_WR_RSP if victim_ctx["write"] else MSG_RD_RSP, "status": 0, "len": 0,
+            "beats_m1": 0}
+    await bench.directed_step(beat=late)
+    await bench.directed_step(beat=stale_beat(bench, stream[2]), ret=victim)
+    assert victim in m.available, "the victim tag was not released"
+
+    # The tag reaches the free-list head but stays held while the port is busy,
+    # for fewer cycles than the log waits before it takes the port
+    held_cycles = 0
+    for index in range(LOG_WAIT_LIMIT - 4):
+        await bench.directed_step(beat=stale_beat(bench, stream[(3 + index) % len(stream)]))
+        if int(d.tags_free.value) >= 1 and int(d.free_tag.value) == victim:
+            assert int(d.free_valid.value) == 0, "queued tag offered before its log read"
+            held_cycles += 1
+    assert held_cycles > 0, "the victim tag never reached the free-list head"
+    assert m.log_queue and m.log_queue[0][1] == victim
+
+    # The port goes idle: the context is read, then the tag is offered and reused
+    await bench.directed_step()
+    assert int(d.free_valid.value) == 0, "tag offered in the cycle of its context read"
+    out = await bench.directed_step(alloc=fixed_ctx(bench, 1))
+    assert out["log"] is not None and out["log"][1] == victim
+    assert out["log"][4:] == (victim_ctx["id"], victim_ctx["addr"]), "record took a new context"
+
+
+@cocotb.test()
+async def test_log_wait_bounded(dut):
+    """With the context port busy every cycle, queued records whose tags are free still read within the wait limit, and allocation resumes."""
+    bench = await start(dut, 41)
+    m = bench.model
+    d = dut
+
+    # Every tag allocated and sent, so the free list can only offer the victims
+    tags = []
+    for index in range(bench.num_tags):
+        await bench.directed_step(alloc=fixed_ctx(bench, index % 4, write=bool(index % 3 == 0)))
+        tags.append(bench.last_alloc_tag)
+    for tag in tags:
+        await bench.directed_step(tx=(tag, False))
+    victims = tags[1::2][:4]
+    contexts = {tag: dict(m.ctx[tag]) for tag in victims}
+    stream = [tag for tag in tags if tag not in victims]
+    beats = (stale_beat(bench, stream[index % len(stream)]) for index in range(10 ** 6))
+
+    # From here on a response header arrives in every cycle. Held beats are offered again.
+    pending_beat = None
+    captured = []
+    records = []
+    held = 0
+    last_progress = None
+
+    async def step(**events):
+        nonlocal pending_beat, held, last_progress
+        beat = events.pop("beat", None) or pending_beat or next(beats)
+        out = await bench.directed_step(beat=beat, **events)
+        pending_beat = beat if out["held"] else None
+        held += int(out["held"])
+        for lane in range(2):
+            if out["timeout"][lane]:
+                captured.append(events["lanes"][lane][0])
+        if out["log"] is not None:
+            records.append(out["log"])
+        if out["log"] is not None or any(out["timeout"]):
+            last_progress = bench.cycle
+        # No record waits for the port longer than the limit, counted from the
+        # DUT's captures and records alone
+        if len(captured) > len(records):
+            assert bench.cycle - last_progress <= LOG_WAIT_LIMIT + 2, \
+                f"log record waiting {bench.cycle - last_progress} cycles at cycle {bench.cycle}"
+        return out
+
+    for _ in range(3):
+        await step()
+
+    # Timeouts, then the late responses and the returns, so that each victim
+    # is released into the free list while its record may still be queued
+    for tag in victims:
+        ctx = contexts[tag]
+        await step(lanes=[(tag, ABORT_TIMEOUT, int(ctx["write"]), ctx["dest"]), None])
+    assert captured == victims
+    for tag in victims:
+        ctx = contexts[tag]
+        late = {"tag": tag, "gen": m.gen[tag], "session": SESSION, "src": ctx["dest"],
+                "mtype": MSG_WR_RSP if ctx["write"] else MSG_RD_RSP, "status": 0, "len": 0,
+                "beats_m1": 0}
+        while True:
+            out = await step(beat=late)
+            if not out["held"]:
+                break
+        pending_beat = None
+        await step()
+        await step(ret=tag)
+    assert all(tag in m.available for tag in victims), "a victim tag was not released"
+
+    # Records come out while the stream runs, and every victim is allocated again
+    reused = []
+    limit = len(victims) * (LOG_WAIT_LIMIT + 2) + 40
+    for _ in range(limit):
+        out = await step(alloc=fixed_ctx(bench, 2), alloc_if_free=True)
+        if out["allocated"] is not None:
+            reused.append(out["allocated"])
+        if len(reused) == len(victims):
+            break
+    assert [record[1] for record in records] == victims, "records out of capture order"
+    for record in records:
+        assert record[4:] == (contexts[record[1]]["id"], contexts[record[1]]["addr"]), \
+            f"record of tag {record[1]} took a new context"
+    assert sorted(reused) == sorted(victims), f"allocation stalled, reused {reused}"
+    assert held == len(victims), f"{held} beats held back for {len(victims)} records"
