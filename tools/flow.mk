@@ -43,3 +43,4 @@ random_init_poppy = --two-state=random:$(SEED) --two-state-module $(1)
 
 # Layout of the synthesized netlists
 include $(ROOT)/tools/pnr.mk
+include $(ROOT)/tools/netlist.mk
