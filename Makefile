@@ -53,8 +53,9 @@ synth: $(addprefix synth_,$(BUILDS))
 $(addprefix synth_,$(BUILDS)): synth_%:
 	$(call synth,$(TOP_$*),$(FLIST_$*),$(BUILD)/synth/$*)
 
-# Layout of each build from its synthesized netlist, outside CI. The routed
-# netlist of a build is PNR_NETLIST_<build>.
+# Layout of each build from its synthesized netlist, outside CI, then the
+# routed netlist checked against the RTL and the synthesized one simulated.
+# The routed netlist of a build is PNR_NETLIST_<build>.
 .PHONY: pnr $(addprefix pnr_,$(BUILDS))
 pnr: $(addprefix pnr_,$(BUILDS))
 
@@ -62,6 +63,8 @@ $(foreach build,$(BUILDS),$(eval PNR_NETLIST_$(build) := $(BUILD)/pnr/$(build)/$
 
 $(addprefix pnr_,$(BUILDS)): pnr_%: synth_%
 	$(call pnr,$*,$(TOP_$*),$(BUILD)/synth/$*/$(TOP_$*).v,$(BUILD)/pnr/$*)
+	$(MAKE) --no-print-directory eqcheck_$* NETLIST_$*=$(PNR_NETLIST_$*)
+	$(MAKE) --no-print-directory gls_$*
 
 # Netlist sign-off of each build: equivalence with the RTL, then the netlist
 # simulated from X through reset and traffic. Both take the netlist of make
