@@ -85,7 +85,7 @@ Ingress handles one request per cycle. An AR enters its pipeline at once. An AW 
 
 The AR skid queue and the write staging queue store the raw address. A stage of its own registers the request picked from them, and the aperture subtract runs from that register, split at bit 32 into a carry-select, because a 64-bit subtract straight from the AXI pins does not fit the cycle. The pipeline then checks the request, decodes the address through the map RAM, looks up the destination's health and the ID's class, and allocates. A link request takes the free-list head, reserves its read beats in the reorder buffer, appends its token to its ID's list, and is written to the context RAM and the timer RAM. The destination's health is looked up again in the allocation cycle, so a request that waited for a tag while its destination failed completes locally with DEST_FAILED instead of following the drain marker.
 
-When the free list is empty, ingress waits while any tag is PENDING or OUTSTANDING, because such a tag comes back within 1.25T. When every tag is QUARANTINED nothing comes back until a late response or a drain, so link requests complete locally with TAGS_QUARANTINED.
+When the free list is empty, ingress waits while any tag is PENDING or OUTSTANDING, because such a tag comes back within 1.25T. When every tag is QUARANTINED nothing comes back until a late response or a drain, so link requests complete locally with TAGS_QUARANTINED. The test is on all 512 quarantine bits, so a free list that only holds back a tag for the error log is waited out like an empty one.
 
 The TX stage takes the request queue in order. Reads and drain markers go to the header lane and writes to the data lane with their buffered beats. A head whose tag is ABORTED_UNSENT is discarded. A PENDING head whose destination is FAILED is first aborted by the table, which completes it with NOT_SENT, and is then discarded. Otherwise the head waits for credit and a session, and goes out on the table's grant.
 

@@ -408,6 +408,10 @@ Where requests meet
      - The response wins and the timeout is dropped
    * - One tag, the send and an abort in the same cycle
      - The send wins and the abort then quarantines the tag, reporting the timeout or abort code of a sent request
+   * - One tag, a TX-head abort and a lane abort (timeout or failure walk) in the same cycle
+     - The TX-head abort goes first and the lane abort is dropped, so the request completes once, with NOT_SENT
+   * - One tag, due for timeout when its destination fails
+     - Either abort can reach the tag first. The request completes once, with the timeout code (with its strike and log record) or with the destination-abort code.
    * - One tag, a late response and a drain release
      - Whichever comes first releases the tag, the other is dropped
    * - One destination, a request looked up while it fails

@@ -402,8 +402,10 @@ record is not reused until its context has been read, so the record always
 shows the request that timed out.
 
 No record is lost while the log has room for it, counting the table's queued
-records, which will all reach the log. A record is dropped and counted in
-``LOG_OVERFLOW`` only in two cases:
+records, which will all reach the log. Note that a health manager record
+written while table records are queued takes one of those places, so the last
+queued table record can then find the log full. A record is dropped and
+counted in ``LOG_OVERFLOW`` only in two cases:
 
 * it reaches the log while the log holds 8 records, or
 * the table captures it while 8 records are already queued.
