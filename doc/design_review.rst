@@ -1,7 +1,7 @@
 Design review record
 ====================
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second review of the plan added cases 1 to 6 at the end of the table, and the Murphi models added their own counterexamples (M and P rows). Every fault below was fixed in the plan or the design, except M5, which is a rule on the link layer and the remote node. A test that fails today is listed in the known-issues list.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second review of the plan added cases 1 to 6 at the end of the table, and the Murphi models added their own counterexamples (M and P rows). Every fault below was fixed in the plan or the design, except M5, which is a rule on the link layer and the remote node. Later changes to the timeout pipeline, the error log capture and the low-power wake were reviewed the same way (C rows), and the L rows are faults that tests of those changes found. A test that fails today is listed in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -75,8 +75,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - R13
      - The sweep judges a newly allocated entry by its previous owner's epoch.
      - medium
-     - Same-cycle timer writes are forwarded to the sweep.
-     - ``test_review.test_r13_timer_write_meets_sweep``, ``test_atl_timeout.test_same_cycle_allocation``
+     - Timer writes go through a write register. A write made a cycle before the read, or in the read cycle, is forwarded into the judge stage, and an allocation in the judge cycle is masked because its tag is free then.
+     - ``test_review.test_r13_timer_write_meets_sweep``, ``test_atl_timeout.test_same_cycle_allocation``, ``test_atl_timeout.test_allocation_around_read``
    * - R14
      - A short-timeout request waits behind a same-ID request with a long timeout.
      - medium
@@ -105,8 +105,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - 3
      - A stale expired-map bit aborts the next request on the tag.
      - high
-     - The maps are masked with the table's live and quarantined vectors every cycle.
-     - ``test_review.test_case3_marks_cleared_before_reuse``, ``test_atl_timeout.test_marks_cleared``, Murphi P2
+     - The maps are masked with the table's live and quarantined vectors every cycle. A mark is kept only if its tag holds its state in the judge cycle and in the cycle it enters the map, and the lanes offer only tags still in that state.
+     - ``test_review.test_case3_marks_cleared_before_reuse``, ``test_atl_timeout.test_marks_cleared``, ``test_atl_timeout.test_mark_reuse_window``, Murphi P2
    * - 4
      - A response from before one or two resets releases a quarantined tag or completes a new request.
      - high
@@ -142,3 +142,38 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - Head-while-done is skipped when the walk moved the head.
      - ``test_atl_rob.test_p5_done_behind_head_read``, ``test_atl_rob.test_p5_done_behind_head_write``
+   * - L1
+     - Response headers arrive every cycle, even stale ones, so the context RAM port is never idle. A queued error log record whose tag is already in the free list never reads its context, and allocation stops for good.
+     - high
+     - After LOG_WAIT_LIMIT (16) cycles of waiting the log takes one cycle from the matcher, whose ready falls for that cycle.
+     - ``test_ort.test_log_wait_bounded``, checker assertion on the wait bound
+   * - L2
+     - Software starts a drain while ``lp_req`` and ``lp_ack`` are high. The marker is never sent, so the drain can only time out.
+     - high
+     - A drain in flight wakes the link.
+     - ``test_log.test_drain_started_in_low_power``
+   * - C1
+     - A PENDING tag of a failed destination reaches the TX head in the cycle its lane abort (walk or timeout) arrives, and both aborts succeed, so the request completes twice.
+     - high
+     - Already handled. The lane judges the tag after the TX-head abort of the same cycle, sees it free and drops its abort.
+     - ``make formal`` (``ort_safety``, exactly-once completion with the TX-head abort and both lanes as free inputs)
+   * - C2
+     - Requests already due for timeout when their destination fails complete as timeouts, with strikes and log records, while the specification gave only the destination-abort codes.
+     - medium
+     - The specification now allows either code for such a request, each with its own side effects.
+     - None yet, listed in the known-issues list
+   * - C3
+     - The free list is held for a queued log record while nothing is live, and ingress might take that for the every-tag-quarantined case and fail a request with TAGS_QUARANTINED.
+     - medium
+     - Already handled. The case is decided on all 512 quarantine bits, so a held free list is waited out.
+     - ``test_log.test_log_late_release_with_tag_reuse``
+   * - C4
+     - A health manager record written while table records wait in the queue takes a place in the log, and the last queued table record is dropped, against the rule that queued records all reach the log.
+     - low
+     - The register map now says that a health manager record can take such a place.
+     - None, the rule was corrected
+   * - C5
+     - A drain started in low power runs its timer while the link wakes up, so a slow wake-up can time the drain out before its marker is sent.
+     - low
+     - Not fixed, listed in the known-issues list.
+     - None
