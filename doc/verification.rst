@@ -342,6 +342,12 @@ Each cover point below must be hit at least once by ``make coverage``, and the r
    * - ``c_refused``, ``c_all_drains``
      - A health command is refused, and every drain slot is busy
      - unit ``health``
+   * - ``c_w_with_aw``, ``c_w_with_aw_burst``
+     - A W beat is taken in the cycle its AW is taken, for a single-beat write and for a burst
+     - unit ``ingress``
+   * - ``c_log_steal``
+     - A queued error log record has waited LOG_WAIT_LIMIT cycles and takes a cycle from the matcher
+     - unit ``ort`` (``test_log_wait_bounded``)
 
 Running
 -------
