@@ -387,19 +387,25 @@ address, which it reads from the context RAM. The message address is the
 offset inside the destination's window that the request carried, so
 ``LOG_DEST`` and ``LOG_ADDR`` together name the remote location that did not
 answer. The response path reads the same RAM for every response header, so
-the table queues up to 8 captured records and
-reads the context for the oldest one in a cycle without a response header.
+the table queues up to 8 captured records and reads the context for the
+oldest one in a cycle without a response header.
 When both abort lanes capture in one cycle, lane 0 (reads) is queued first.
-The table's records reach the log in order of capture, but under a steady
-stream of responses they can wait until the stream pauses. A health manager
-record can therefore reach the log between two table records, or ahead of a
-table record that was captured before it. The tag of a queued record is not
-reused until its context has been read, so the record always shows the
-request that timed out.
+The oldest queued record waits at most LOG_WAIT_LIMIT = 16 cycles for such a
+cycle. It then holds off the response path for one cycle and reads its
+context, and it reaches the log in the cycle after that read. Every record
+behind it gets the same limit once it is the oldest, so under a steady stream
+of responses a full queue of 8 empties within 1 + 8 x 17 = 137 cycles of the
+last capture. The table's records reach the log in order of capture. A health
+manager record can therefore reach the log between two table records, or
+ahead of a table record that was captured before it. The tag of a queued
+record is not reused until its context has been read, so the record always
+shows the request that timed out.
 
 No record is lost while the log has room for it, counting the table's queued
-records, which will all reach the log. A record is dropped and counted in
-``LOG_OVERFLOW`` only in two cases:
+records, which will all reach the log. Note that a health manager record
+written while table records are queued takes one of those places, so the last
+queued table record can then find the log full. A record is dropped and
+counted in ``LOG_OVERFLOW`` only in two cases:
 
 * it reaches the log while the log holds 8 records, or
 * the table captures it while 8 records are already queued.
@@ -411,7 +417,7 @@ simple.
 For example, take an empty log and 10 requests that time out on consecutive
 cycles while responses to other destinations arrive at full rate, and
 software does not pop. The first 8 timeouts are queued in the table and the
-last 2 are dropped. Once the responses pause, the 8 records move to the log.
+last 2 are dropped. Within 137 cycles the 8 records have moved to the log.
 ``LOG_STATUS`` then reads 8, the records read back oldest first with the
 tag, generation, destination and address of each request, and
 ``LOG_OVERFLOW`` reads 2. Without the response traffic the records reach the

@@ -51,4 +51,5 @@ idle_target:
 	done; done; \
 	if [ -n "$$failed" ]; then echo "idle_target failed:$$failed"; exit 1; fi
 
-TB_TESTS += test_bridge test_power test_reset_bridge test_reset_requester test_regs
+TB_TESTS += test_bridge test_power test_reset_bridge test_reset_requester test_regs perf_bridge
+TB_TESTS += idle_target
