@@ -296,12 +296,12 @@ Results
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 25 s
+     - 37 s
    * - ``ort_progress``
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 24 s
+     - 30 s
    * - ``ort_gates``
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
@@ -311,31 +311,31 @@ Results
      - ``abc bmc3``
      - 11 cycles
      - no failure up to depth
-     - 166 s
+     - 209 s
    * - ``rob_progress``
      - ``abc bmc3``
      - 13 cycles
      - no failure up to depth
-     - 10 s
+     - 12 s
    * - ``rob_gates``
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 4 s
+     - 6 s
    * - ``completer_drain``
      - ``abc bmc3``
      - 10 cycles
      - no failure up to depth
-     - 47 s
+     - 40 s
    * - ``completer_gates``
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
      - 3 s
 
-The whole ``make -j2 formal`` took 167 s, with ``rob_safety`` started first and the other tasks beside it. The bounded depths are what fits the budget of about 5 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. Out-of-range array reads become free values that way, which can only add behaviours.
+The whole ``make -j2 formal`` took 210 s, with ``rob_safety`` started first and the other tasks beside it. An earlier run on a less busy machine took 167 s. The bounded depths are what fits the budget of about 5 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. Out-of-range array reads become free values that way, which can only add behaviours.
 
-We tried to make ``rob_safety`` unbounded before settling on a bounded check, on a first version of the present harness that used IDs 0 and 1. ``abc pdr`` had not finished after 8 minutes, with several properties still timing out in its frames. k-induction (``smtbmc`` with Yices, induction length 4) failed its induction step on ``a_ret_owed`` and ``a_ready_head_done``, from states that cannot be reached from reset. Closing it needs invariants that tie the next-pointer RAMs, the walk and park registers, the ready queues and both output queues to the shadow, and we have not written them. A deeper bounded check does not fit either. ``smtbmc`` with Yices had not finished step 9 after 4 minutes, and with ``abc bmc3`` step 10 of ``rob_safety`` alone took 125 s in the run above. ``rob_progress`` is cheaper, but its step 13 alone took 95 s.
+We tried to make ``rob_safety`` unbounded before settling on a bounded check, on a first version of the present harness that used IDs 0 and 1. ``abc pdr`` had not finished after 8 minutes, with several properties still timing out in its frames. k-induction (``smtbmc`` with Yices, induction length 4) failed its induction step on ``a_ret_owed`` and ``a_ready_head_done``, from states that cannot be reached from reset. Closing it needs invariants that tie the next-pointer RAMs, the walk and park registers, the ready queues and both output queues to the shadow, and we have not written them. A deeper bounded check does not fit either. ``smtbmc`` with Yices had not finished step 9 after 4 minutes, and with ``abc bmc3`` step 10 of ``rob_safety`` alone took 159 s in the run above. ``rob_progress`` is cheaper, but its step 13 alone took 95 s.
 
 Each new property can fail. We applied one-line faults to a copy of the RTL and ran the task on it. The step is the last cycle of the counterexample, counted from 0.
 
