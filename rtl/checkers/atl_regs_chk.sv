@@ -12,8 +12,10 @@ module atl_regs_chk #(
     input logic        apb_pwrite,
     input logic [11:0] apb_paddr,
     input logic [31:0] apb_pwdata,
+    input logic [31:0] apb_prdata,
     input logic        apb_pready,
     input logic        apb_pslverr,
+    input logic        write_fire,
 
     input logic        tbl_req_valid,
     input logic        tbl_req_write,
@@ -42,8 +44,26 @@ module atl_regs_chk #(
   a_no_ready_in_reset :
   assert property (p_no_ready_in_reset);
 
+  // PSLVERR is a flop and may stay high in the first cycle of a reset, where
+  // PREADY is held low and the bus ignores it
   a_error_only_on_ready :
-  assert property (@(posedge clk) apb_pslverr |-> apb_psel && apb_penable && apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pslverr |-> apb_psel && apb_penable && apb_pready);
+
+  a_unmapped_read_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && apb_penable && apb_pready && apb_pslverr && !apb_pwrite |-> apb_prdata == '0);
+
+  // Registered response
+  a_wait_before_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pready |-> $past(apb_psel && apb_penable && !apb_pready));
+
+  a_ready_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready);
+
+  a_write_once :
+  assert property (@(posedge clk) disable iff (!rst_n) write_fire |=> apb_pready && !write_fire);
 
   // The master must hold the transfer while PREADY is low
   a_master_holds :
@@ -117,8 +137,10 @@ bind atl_regs atl_regs_chk #(
     .apb_pwrite    (apb_pwrite),
     .apb_paddr     (apb_paddr),
     .apb_pwdata    (apb_pwdata),
+    .apb_prdata    (apb_prdata),
     .apb_pready    (apb_pready),
     .apb_pslverr   (apb_pslverr),
+    .write_fire    (write_fire),
     .tbl_req_valid (tbl.req_valid),
     .tbl_req_write (tbl.req_write),
     .tbl_req_sel   (tbl.req_sel),

@@ -1,8 +1,9 @@
 // APB4 register block: configuration, ingress tables, health commands, event
-// counters, error log and interrupt. Plain registers answer with no wait state.
-// Table accesses and a health command issued while the previous one is busy
-// hold PREADY low until the unit behind them answers. Every flop is enabled only
-// by a write, an event or a log push, so the block sits still when traffic does.
+// counters, error log and interrupt. PREADY, PSLVERR and PRDATA come from flops,
+// so every access takes one wait state, in which we decode it, do its write and
+// register its read data. Table accesses and a health command issued while the
+// previous one is busy wait longer, until the unit behind them answers. Every
+// flop is enabled only by an access, an event or a log push.
 module atl_regs #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST,
@@ -189,6 +190,7 @@ module atl_regs #(
   logic        cnt_hit;
   logic [ 4:0] cnt_index;
   logic        mapped;
+  logic        respond;
   logic        complete;
   logic        write_fire;
   logic [17:0] write_strobed;
@@ -216,26 +218,56 @@ module atl_regs #(
   end
 
   // Wait states
-  logic tbl_pending;
-  logic tbl_done;
-  logic cmd_busy;
+  logic        tbl_pending;
+  logic        tbl_done;
+  logic        cmd_busy;
+  logic        unit_ready;
+  logic        ready_q;
+  logic        error_q;
+  logic [31:0] read_value;
+  logic [31:0] rdata_q;
 
   always_comb begin
-    if (!rst_n) begin
-      apb_pready = 1'b0;
-    end else if (access && mapped && tbl_hit) begin
-      apb_pready = tbl_done;
-    end else if (access && mapped && cmd_hit && apb_pwrite) begin
-      apb_pready = !cmd_busy;
+    if (mapped && tbl_hit) begin
+      unit_ready = tbl_done;
+    end else if (mapped && cmd_hit && apb_pwrite) begin
+      unit_ready = !cmd_busy;
     end else begin
-      apb_pready = 1'b1;
+      unit_ready = 1'b1;
     end
   end
 
-  assign complete = access & apb_pready;
-  assign apb_pslverr = complete & !mapped;
-  assign write_fire = complete & mapped & apb_pwrite;
+  // The write and the read sample happen in the cycle before PREADY, once,
+  // because ready_q blocks a second response while the access is still held
+  assign respond = access & !ready_q & unit_ready;
+  assign complete = access & ready_q;
+  assign write_fire = respond & mapped & apb_pwrite;
   assign write_strobed = 18'(merge_bytes('0, apb_pwdata, apb_pstrb));
+
+  // Response flops
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+      error_q <= 1'b0;
+    end else if (respond || ready_q) begin
+      ready_q <= respond;
+      error_q <= respond && !mapped;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rdata_q <= '0;
+    end else if (respond && !apb_pwrite) begin
+      rdata_q <= read_value;
+    end
+  end
+
+  // A response taken in the cycle before a reset is held off by rst_n, so no
+  // transfer completes in reset. This leaves one gate from rst_n to PREADY.
+  assign apb_pready  = ready_q & rst_n;
+  assign apb_pslverr = error_q;
+  assign apb_prdata  = rdata_q;
 
 
   // Configuration
@@ -657,8 +689,6 @@ module atl_regs #(
   assign irq = |(int_status_q & int_enable_q);
 
   // Read data
-  logic [31:0] read_value;
-
   always_comb begin
     read_value = '0;
     unique case (addr)
@@ -726,7 +756,5 @@ module atl_regs #(
       end
     endcase
   end
-
-  assign apb_prdata = (complete && !apb_pwrite) ? read_value : '0;
 
 endmodule
