@@ -12,13 +12,33 @@ APB access
 ----------
 
 Every register is 32 bits wide and word aligned. ``PADDR[1:0]`` and ``PPROT``
-are ignored. Most accesses complete in the access phase with no wait state.
-Two kinds of access wait with ``PREADY`` low:
+are ignored. ``PREADY``, ``PSLVERR`` and ``PRDATA`` are driven from flops, so
+no access completes in its first access cycle. In that cycle the block decodes
+the address, performs the write and registers the read data, and ``PREADY``
+is high in the next one. A write takes effect exactly once, in the cycle
+before ``PREADY``, however long the master holds the transfer. Two kinds of
+access wait longer.
 
-* every read or write of ``TBL_DATA``, until the ingress table answers (at
-  least two wait states), and
-* a write of ``DEST_CMD`` while the previous health command is still busy,
-  until the health manager has finished it.
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Access
+     - Wait states
+   * - Any register other than those below, and an unmapped offset
+     - 1
+   * - Read or write of ``TBL_DATA``
+     - c + 2, where the ingress holds the table request for c cycles (1 or more)
+   * - Write of ``DEST_CMD`` while no health command is busy
+     - 1
+   * - Write of ``DEST_CMD`` while the previous command is busy
+     - d + 2, where the busy command finishes d cycles after the first access
+       cycle (0 or more)
+
+For example, a ``TBL_DATA`` read whose table request is answered in the first
+cycle it is presented sees ``PREADY`` in its fourth access cycle. ``PRDATA``
+holds the last read value between transfers and is meaningful only while
+``PREADY`` is high on a read.
 
 An address that is not in the map below completes with ``PSLVERR`` high. Its
 write has no effect and its read returns 0. A write to a read-only register is
@@ -29,7 +49,11 @@ registers that start an action (``TBL_DATA``, ``DEST_CMD``, ``INT_STATUS``,
 ``LOG_POP`` and ``CNT_CLEAR``) a byte whose strobe is low is taken as zero.
 
 While ``rst_n`` is low, ``PREADY`` is low and no transfer completes. A
-transfer whose access phase falls in the first cycle after reset is accepted.
+transfer whose access phase falls in the first cycle after reset is accepted
+with its wait state. If reset is asserted in the cycle in which ``PREADY``
+would have risen, the transfer does not complete and the reset clears the write
+that was already performed. A master that holds the transfer through the reset
+has it answered again afterwards.
 Reset returns every register to the value in the tables, so software must set
 up the block again after each reset, starting with a new session.
 
@@ -227,7 +251,8 @@ AXI ID) sit inside the ingress unit, so we reach them through an index and a
 data register. Software writes ``TBL_INDEX`` first and then reads or writes
 ``TBL_DATA``. The index stays as written, so a loop over the map writes
 ``TBL_INDEX`` once per entry. Each access to ``TBL_DATA`` takes one ingress
-cycle, and the APB transfer waits until the ingress has done it.
+cycle, and the APB transfer waits until the ingress has done it (see `APB
+access`_).
 
 .. list-table::
    :header-rows: 1
