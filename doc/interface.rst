@@ -68,7 +68,7 @@ The block's timeout bounds assume that the master accepts R and B responses. A m
 APB4 slave
 ~~~~~~~~~~
 
-``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12), ``apb_pwdata`` (32), ``apb_pstrb`` (4), ``apb_pprot`` (3) in, and ``apb_prdata`` (32), ``apb_pready``, ``apb_pslverr`` out. An access to an unmapped offset completes with ``apb_pslverr``. The three outputs come from flops, so every access takes at least one wait state, and no path runs from an APB input to an APB output other than ``rst_n`` to ``apb_pready``. Accesses to the address map, the class table and the destination command register can wait longer. The wait states and the registers are listed in `Registers`_.
+``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12), ``apb_pwdata`` (32), ``apb_pstrb`` (4), ``apb_pprot`` (3) in, and ``apb_prdata`` (32), ``apb_pready``, ``apb_pslverr`` out. An access to an unmapped offset completes with ``apb_pslverr``. The three outputs come from flops, so every access takes at least one wait state. The only path from an input port to them is the gate that holds ``apb_pready`` low while ``rst_n`` is low. Accesses to the address map, the class table and the destination command register can wait longer. The wait states and the registers are listed in `Registers`_.
 
 Link port
 ~~~~~~~~~
