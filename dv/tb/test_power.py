@@ -183,12 +183,14 @@ async def test_power_link_leaves(dut):
         env.link.lp_ack_delay = 1 << 30
         env.link.lp_ack = 0
         await wait_for(env, lambda: len(env.power.falls) > falls, 16, "lp_req after the link left")
+        # lp_req may rise again during the random wait, so rises count from its fall
+        rises = len(env.power.rises)
         await env.cycles(env.rng.randint(0, 30))
         env.link.lp_ack_delay = delay
         if round_index == 1:
             outbound(env)
+            rises = len(env.power.rises)
         await settle(env)
-        rises = len(env.power.rises)
         await wait_for(env, lambda: len(env.power.rises) > rises, 2000, "lp_req again after the link left")
     await env.finish_bridge()
 
