@@ -266,6 +266,27 @@ async def test_mixed_traffic(dut):
 
 
 @cocotb.test()
+async def test_unknown_inbound_dropped(dut):
+    """VC 0 messages of other types are taken and dropped, and the reads around them are served."""
+    bench = Bench(dut)
+    await bench.start()
+    fill_reads(bench)
+    reads = [read_request(bench, 5, tag) for tag in range(8)]
+    others = [Request(kind, 5, 100 + n) for n, kind in enumerate((3, 7, MSG_RD_RSP, MSG_DRAIN_ANSWER))]
+    expected = {id(request): expected_read_words(bench, request) for request in reads}
+    for read, other in itertools.zip_longest(reads, others):
+        bench.send(read)
+        if other is not None:
+            bench.send(other)
+    await bench.wait_idle()
+    table = index_responses(bench)
+    assert len(table) == len(reads), f"{len(table)} responses for {len(reads)} reads"
+    for read in reads:
+        _, beats = table[(MSG_RD_RSP, read.src, read.tag)]
+        check_response(bench, read, beats, read_words=expected[id(read)])
+
+
+@cocotb.test()
 async def test_writes_overtake_reads(dut):
     """One source: B responses come back while its earlier reads wait for R."""
     bench = Bench(dut)
