@@ -10,6 +10,8 @@ NUM_TAGS = 512
 WORDS = NUM_TAGS // 8
 EPOCHS_TO_DUE = 33
 SWEEP_SLACK = 8
+# Cycle watchdog of every open-ended wait, far above any test's need
+WATCHDOG_CYCLES = 100_000
 
 ABORT_TIMEOUT = 0
 ABORT_DEST = 1
@@ -104,6 +106,13 @@ class Bench:
 
     def request_walk(self, dest, kind):
         self.next_walk = (dest, kind)
+
+    async def wait_for(self, condition, what, limit=WATCHDOG_CYCLES):
+        for _ in range(limit):
+            if condition():
+                return
+            await self.step()
+        raise AssertionError(f"{what} not seen within {limit} cycles")
 
     async def step(self):
         dut = self.dut
@@ -317,8 +326,7 @@ async def test_marks_cleared(dut):
         await bench.step()
 
     # Let one full pass mark the batch while the read lane works through it
-    while not bench.events:
-        await bench.step()
+    await bench.wait_for(lambda: bench.events, "first timeout event")
     await bench.run(WORDS + 4)
     emitted = {event["tag"] for event in bench.events}
     expired = int(dut.u_dut.expired_q.value)
@@ -424,8 +432,8 @@ async def test_allocation_around_read(dut):
     # walk of 61 is in its pass
     bench.request_walk(61, WALK_ABORT)
     await bench.step()
-    while int(dut.u_dut.walk_phase.value) & 3 != 2 or sweep_word_now(bench) > 4:
-        await bench.step()
+    await bench.wait_for(lambda: int(dut.u_dut.walk_phase.value) & 3 == 2 and sweep_word_now(bench) <= 4,
+                         "walk pass at its start")
     walk_reuse = {}
     actions = {}
     for index, tag in enumerate(walk_tags):
@@ -436,8 +444,7 @@ async def test_allocation_around_read(dut):
             lambda tag=tag: bench.allocate(tag, tag & 1, 0, 61, 0))
         walk_reuse[tag] = (read + offset, offset)
     await run_schedule(bench, actions)
-    while not bench.dones:
-        await bench.step()
+    await bench.wait_for(lambda: bench.dones, "walk done")
     await bench.run(34 * epoch + 300)
 
     for tag, (cycle, offset) in reuse.items():
@@ -696,8 +703,7 @@ async def test_reset_mid_traffic(dut):
     for tag in range(64):
         bench.allocate(tag, tag & 1, 0, 2, 0)
         await bench.step()
-    while len(bench.events) < 10:
-        await bench.step()
+    await bench.wait_for(lambda: len(bench.events) >= 10, "ten timeout events")
     bench.request_walk(2, WALK_ABORT)
     await bench.step()
 
