@@ -2,6 +2,9 @@
 
 EQCHECK_BUDGET_S ?= 3600
 EQCHECK_THREADS ?= $(JOBS)
+EQCHECK_MODE ?= reset
+EQCHECK_REGISTERS ?= free
+EQCHECK_RESET_CYCLES ?= 4
 
 # $(call equivalence,BUILD,TOP,NETLIST) proves NETLIST equal to the reference
 # and stages that tools/synth.tcl wrote for BUILD. eqcheck refuses inputs in
@@ -13,6 +16,10 @@ EQCHECK_THREADS ?= $(JOBS)
 # such macros out of the reference and drives their read data with x, which
 # golden_x: free makes stand for every value, so the proof also shows that
 # nothing reads them. Stages that still hold them leave the ladder.
+#
+# Both designs are held in reset (rst_n low) for EQCHECK_RESET_CYCLES ticks
+# before they are compared, so a pass covers the states reachable from reset
+# and says nothing of other power-up states.
 define equivalence
 	@test -f "$(3)" || { echo "no netlist '$(3)': run make synth or set NETLIST_$(1)"; exit 1; }
 	@test -f $(BUILD)/synth/$(1)/ref.v -a -d $(BUILD)/synth/$(1)/stages || \
@@ -27,7 +34,10 @@ define equivalence
 	  echo "verilog_design1_top: '$(2)'"; \
 	  echo "verilog_design2_top: '$(2)'"; \
 	  echo "liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(ASAP7_SS_LIBS) $(ATL_MACRO_LIBS),'$(lib)'))]"; \
-	  echo "mode: replace"; \
+	  echo "mode: $(EQCHECK_MODE)"; \
+	  echo "registers: $(EQCHECK_REGISTERS)"; \
+	  echo "reset: {rst_n: 0}"; \
+	  echo "reset_cycles: $(EQCHECK_RESET_CYCLES)"; \
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
