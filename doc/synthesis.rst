@@ -161,10 +161,15 @@ in ``tools/README.rst``.
 
 ``make eqcheck_<build>`` proves the netlist equal to the RTL of its build,
 read with ``ATL_SYNTH_MACROS`` defined, so that the macros are compared at
-their pins. Both designs start from any power-up state and are compared cycle
-by cycle on ``clk``. The reference and the intermediate stages that guide the
-proof are written by ``make synth``, which therefore has to run first. An
-undecided result, or a run over the budget of 3,600 s, fails the target.
+their pins. Both designs are held in reset (``rst_n`` low) for four cycles of
+``clk`` and are then compared cycle by cycle. The proof therefore covers only
+the states reachable after reset. It says nothing about a netlist that starts
+from another power-up state, which is why the netlist simulation below starts
+from X. Registers need not pair one to one, because synthesis removes unread
+and constant registers and merges equal ones. The reference and the
+intermediate stages that guide the proof are written by ``make synth``, which
+therefore has to run first. An undecided result, or a run over the budget of
+3,600 s (``EQCHECK_BUDGET_S``), fails the target.
 
 Synthesis removes macro tiles whose read data nothing uses: the unread
 columns of the VC 0 receive queue in the requester build and two columns of
@@ -223,7 +228,9 @@ four far sources into local memory. Responses, data, counters and the tag
 count are checked against the reference model in ``dv/model`` as in the RTL
 tests.
 
-Results on the netlists of ``make synth``:
+Results on the netlists of ``make synth``. The equivalence rows are on the
+current RTL. The netlist simulation rows are on the netlist of the previous
+RTL and have not been rerun since.
 
 .. list-table::
    :header-rows: 1
@@ -232,8 +239,8 @@ Results on the netlists of ``make synth``:
      - Result
      - Run time
    * - ``eqcheck_requester``
-     - fails: no answer within a budget of 2,100 s
-     - 37 min (checker 2,093 s, 8.6 GB peak)
+     - fails: not equivalent (exit 1), see below
+     - 35 min (checker 2,069 s of a 2,100 s budget, 8.2 GB peak)
    * - ``eqcheck_bridge``
      - not run
      - none
@@ -248,16 +255,28 @@ The run times were taken on a shared machine under heavy load and include
 compilation. The netlist simulation runs at about one to two clock cycles per
 second, which is why the traffic tests are short.
 
-The equivalence check of the requester build has not given an answer yet.
-The run above was started with ``EQCHECK_BUDGET_S=2100`` and ended with no
-relation found between the registers of the two designs. The checker
-suggests naming ``rst_n`` as the reset, so that the designs are compared
-only from states reached after reset, and that is the next step. Two earlier
-runs with the same inputs were stopped by hand after about 1,100 s each. A
-run that pairs registers one to one by name also ended without an answer
-(1,349 s), because some registers of the netlist have no partner in the RTL.
-The bridge build was not checked, because one run of the requester build
-alone needed 8.6 GB and the shared machine could not hold two.
+The requester run above used the settings described at the start of this
+section, with ``EQCHECK_BUDGET_S=2100`` and two threads. The stages from
+``w3`` on were given as hints, and the checker compared 18,145 points. It reported one
+difference, at ``wdata_in[63]`` of the first ``u_ort.u_ctx`` tile
+(``g_row[0].g_col[0]``), in the first cycle after reset. The checker marked
+its counterexample as incomplete, and it has not been replayed in
+simulation, so we do not know yet whether the netlist is wrong or the
+reference leaves that write data open while the tile is not written. The
+checker also listed 4,943 registers of the RTL without a partner in the
+netlist, close to the 4,941 that synthesis reports as removed or merged, and
+36 outputs (``apb_prdata`` among them) that were still open when time ran
+out. The target fails until this difference is explained.
+
+Earlier runs on the netlist of the previous RTL compared the designs from any
+power-up state and gave no answer. One used a budget of 2,100 s and found no
+relation between the registers. The first two stages of its ladder could not
+be read in that run. Two more were stopped by hand after about 1,100 s each. A run
+that paired registers one to one by name also ended without an answer after
+1,349 s, because synthesis removes and merges registers.
+
+The bridge build was not checked, because the requester build has not
+passed and the shared machine holds only one such run at a time.
 
 Paths restructured for timing
 -----------------------------
