@@ -74,13 +74,22 @@ The first runs left these survivors, and this is how each was closed:
 Results
 -------
 
-The table below was measured with ``make mutants`` (``SIM`` and ``SEED`` at
-their defaults, so the unit tests ran on the simulator named in ``tools/``
-and the table and link tests on Verilator). The 26 rows outside the register
-block took 6 minutes with four jobs on a shared 8-core machine, including
-the unmodified runs and the m20 proof, and ended with ``24 killed, 1
-equivalent, 1 survived (1 waived)`` and ``26 passed, 0 failed``. The register
-test adds about two minutes.
+The table below was measured with ``make mutants`` as part of ``.ci/run``
+(``SIM`` and ``SEED`` at their defaults, so the unit tests ran on the
+simulator named in ``tools/`` and the table and link tests on Verilator). It
+ended with ``28 killed, 1 equivalent, 1 survived (1 waived)`` and ``30 passed,
+0 failed``.
+
+Rows m05, m12, m13 and m23 left the table because the lines they changed are
+gone: the error log's record queue replaced m05's line, the timeout engine's
+write register and mark stage replaced the lines of m12 and m13, and the
+completer's free-slot pick replaced m23's. Rows m31 to m34 were drawn in
+their place with ``draw.py --add 4`` and committed before they were run.
+Mutant m32 first ran into the wall-clock limit, which is no kill. The timeout
+unit tests then got a cycle watchdog on every open-ended wait, and the
+watchdog kills it. Mutant m34 survived its first run, so the completer got a
+test of inbound messages of unknown type (``test_unknown_inbound_dropped``),
+which kills it.
 
 .. list-table::
    :header-rows: 1
@@ -108,11 +117,6 @@ test adds about two minutes.
    * - m04
      - ort
      - control
-     - killed
-     - ``test_unit_ort``
-   * - m05
-     - ort
-     - data
      - killed
      - ``test_unit_ort``
    * - m06
@@ -145,16 +149,6 @@ test adds about two minutes.
      - control
      - killed
      - ``test_unit_rob``
-   * - m12
-     - timeout
-     - data
-     - killed
-     - ``test_unit_timeout``
-   * - m13
-     - timeout
-     - control
-     - killed
-     - ``test_unit_timeout``
    * - m14
      - timeout
      - data
@@ -200,11 +194,6 @@ test adds about two minutes.
      - control
      - killed
      - ``test_unit_link`` (watchdog)
-   * - m23
-     - completer
-     - control
-     - killed
-     - ``test_unit_completer``
    * - m24
      - completer
      - control
@@ -240,14 +229,28 @@ test adds about two minutes.
      - control
      - killed
      - ``test_regs`` (``test_regs_interrupts``)
+   * - m31
+     - ort
+     - data
+     - killed
+     - ``test_unit_ort``
+   * - m32
+     - timeout
+     - data
+     - killed
+     - ``test_unit_timeout`` (watchdog)
+   * - m33
+     - completer
+     - control
+     - killed
+     - ``test_unit_completer``
+   * - m34
+     - completer
+     - control
+     - killed
+     - ``test_unit_completer`` (``test_unknown_inbound_dropped``)
 
 The regs rows first named ``test_top``, which runs the whole requester build
-for tens of minutes and did not finish on the unmodified design
-(``test_credit_starvation`` printed nothing for 15 minutes). They now name
-``test_regs``, the register test of the bridge build, which reads the
-interrupt status, the counters and the health state back through APB. That
-test does not pass on the unmodified design yet, because
-``test_regs_access`` reads unknown bits, so ``make mutants`` stops at its
-baseline. The four regs results above come from a run with
-``COCOTB_TEST_FILTER`` set to ``test_regs_interrupts|test_regs_log_overflow``,
-and every regs mutant failed ``test_regs_interrupts`` there.
+for tens of minutes. They now name ``test_regs``, the register test of the
+bridge build, which reads the interrupt status, the counters and the health
+state back through APB.
