@@ -81,25 +81,27 @@ the more pessimistic of the two. Neither replaces a timed layout.
      - Worst slack by report_checks (ps)
      - Total negative slack (ps)
    * - requester
-     - 410,294
-     - 66,192
-     - 79,119
+     - 412,772
+     - 66,232
+     - 79,485
      - 241
-     - +36
-     - +69.9
+     - +14
+     - +125.3
      - 0
    * - bridge
-     - 531,390
-     - 93,414
-     - 101,185
+     - 529,818
+     - 93,454
+     - 100,924
      - 293
-     - +19
-     - +44.6
+     - +7
+     - +182.4
      - 0
 
-By the layout estimate the latest path of both builds is an APB read, from
-``apb_paddr`` or a register select flop to ``apb_prdata``. That path has only
-600 ps of logic between the port budgets.
+By the layout estimate the latest paths of both builds start at ``rst_n``
+and end at a port (``tl_ready`` in the requester build, ``tl_rx_credit_vc1``
+in the bridge build), because ``rst_n`` gates every ready and credit output so
+that no port accepts a transfer in reset. The APB outputs come from flops, so
+the APB read path ends at a register.
 
 The requester build holds these macros.
 
@@ -365,16 +367,12 @@ No path misses the clock in either build, by the layout estimate or by
      - Slack (ps)
    * - requester
      - ``apb_paddr``
-     - ``apb_prdata``
-     - +69.9
+     - ``u_regs.cnt_q`` (the counter-clear enable)
+     - +125.3
    * - bridge
-     - ``u_completer.u_r_slice.rd_ptr``
-     - ``u_completer.u_lists`` list heads (``head_q``)
-     - +44.6
-   * - bridge
-     - ``apb_paddr``
-     - ``apb_prdata``
-     - +46.8
+     - ``s_axi_awlen``
+     - ``u_ingress.u_wbuf.slot_free`` (a first W beat taken with its AW)
+     - +182.4
 
 Note that the ``report_checks`` figure moves by a few hundred picoseconds
 with the sizing of a few large nets. Before the timeout engine registered the
@@ -540,10 +538,20 @@ Macro placement took about 3 minutes, global placement 9 and the clock tree
 with its repair 11 for the requester build, on four threads of a shared
 machine.
 
+These tries used the netlist of an earlier RTL. The APB outputs have since
+been registered, so ``apb_prdata``, ``apb_pready`` and ``apb_pslverr`` no
+longer have a path from an input port, but the layout has not been run
+again.
+
 What was run and what was not
 -----------------------------
 
 Synthesis and timing of both builds at the slow corner were run with
-``make synth``. Layout (``make pnr``), the fast corner, hold timing and the
-equivalence check of the netlists against the RTL were not run. The netlists
-were not simulated.
+``make synth`` on the current RTL, and the figures above come from that run.
+The layout (``make pnr``) was tried twice on the requester build, which
+reached global routing and missed setup and hold, and once on the bridge
+build, which was placed only. Neither build was detail-routed, so no routed
+netlist exists and the fast corner has been timed only in those tries.
+``make eqcheck_requester`` ended with a difference that is not yet
+explained, and ``make eqcheck_bridge`` was not run. The netlist simulation
+results are given in the section on equivalence and netlist simulation.
