@@ -348,6 +348,12 @@ Each cover point below must be hit at least once by ``make coverage``, and the r
    * - ``c_log_steal``
      - A queued error log record has waited LOG_WAIT_LIMIT cycles and takes a cycle from the matcher
      - unit ``ort`` (``test_log_wait_bounded``)
+   * - ``c_alloc_in_read_cycle``, ``c_alloc_in_judge_cycle``, ``c_stage_mark_dropped``
+     - An allocation into the timer word that the sweep reads in that cycle, and in the cycle it is judged, and a mark dropped in the mark stage because its tag left its state
+     - unit ``timeout`` (``test_allocation_around_read``, ``test_mark_reuse_window``)
+   * - ``c_drain_dropped``
+     - A drain answer is dropped and counted in CNT_DRAIN_DROPPED
+     - unit ``health``, ``test_log``
 
 Running
 -------
