@@ -37,7 +37,7 @@ A coverage point is counted once per source position, so instances and parameter
 Results
 -------
 
-The figures below come from one run of ``make coverage`` over the unit benches and the top-level targets of both builds, with the exclusions applied. The throughput and timeout-window targets were dropped from its list between its two phases, so its report was made again with the final list. All 26 cover points of the verification plan were hit, the fewest being ``c_drain_timeout`` (2 hits), ``c_dest_suspect`` (4) and ``c_drain_done`` (7).
+The figures below come from the run of ``make coverage`` inside ``.ci/run``, over the unit benches and the top-level targets of both builds, with the exclusions applied. All 33 cover points were hit, the fewest being ``c_stage_mark_dropped`` (1 hit), ``c_response_meets_timeout`` (3) and ``c_dest_suspect`` (4).
 
 .. list-table::
    :header-rows: 1
@@ -49,23 +49,23 @@ The figures below come from one run of ``make coverage`` over the unit benches a
      - 106 of 109 (97.2%)
      - 60 of 62 (96.8%)
    * - completer
-     - 265 of 269 (98.5%)
-     - 99 of 102 (97.1%)
+     - 273 of 276 (98.9%)
+     - 101 of 104 (97.1%)
    * - health
-     - 196 of 196 (100%)
-     - 73 of 76 (96.1%)
+     - 201 of 201 (100%)
+     - 75 of 78 (96.2%)
    * - ingress
-     - 276 of 276 (100%)
-     - 114 of 114 (100%)
+     - 278 of 278 (100%)
+     - 118 of 118 (100%)
    * - link
      - 164 of 167 (98.2%)
      - 116 of 118 (98.3%)
    * - ort
-     - 122 of 123 (99.2%)
-     - 70 of 72 (97.2%)
+     - 168 of 169 (99.4%)
+     - 82 of 84 (97.6%)
    * - regs
-     - 306 of 306 (100%)
-     - 67 of 70 (95.7%)
+     - 317 of 317 (100%)
+     - 69 of 72 (95.8%)
    * - rob
      - 369 of 369 (100%)
      - 163 of 164 (99.4%)
@@ -73,13 +73,13 @@ The figures below come from one run of ``make coverage`` over the unit benches a
      - 98 of 98 (100%)
      - 32 of 32 (100%)
    * - timeout
-     - 153 of 153 (100%)
-     - 68 of 70 (97.1%)
+     - 182 of 182 (100%)
+     - 84 of 86 (97.7%)
    * - Total
-     - 2055 of 2066 (99.5%)
-     - 862 of 880 (98.0%)
+     - 2,156 of 2,166 (99.5%)
+     - 900 of 918 (98.0%)
 
-The run took 70 minutes with ``COVERAGE_JOBS=3`` on the 8-core machine while other jobs kept its load average between 20 and 40. The first phase took 55 minutes, nearly all of it compiling the two top-level models (29 minutes for the requester and 51 for the bridge, sharing the three jobs with the unit benches), and the second took 15, the longest target being ``test_review`` at 8 minutes. The processes of the run used 69 minutes of CPU time in all. On an idle machine we expect the compile of the bridge model followed by the longest top-level test to set the time, but we have not timed it there.
+In that run the coverage models of the two tops took 881 s (requester) and 1,110 s (bridge) to compile, while the unit benches, the other CI targets and a netlist simulation shared the 8 cores.
 
 Exclusions
 ----------
@@ -142,4 +142,4 @@ These are the lines and branches that no test reached, with the stimulus that wo
 Running
 -------
 
-``make coverage`` prints one line per model and test target with its time, then one table row per unit, one line per cover point and a last line such as ``coverage: lines 95.2% branches 93.8% cover points 26 of 26``. The report is kept in ``build/coverage/report.txt``. To see which lines and branches were missed, run ``verilator_coverage --annotate build/coverage/annotated build/coverage/data/*/*.dat`` from the top of the repository.
+``make coverage`` prints one line per model and test target with its time, then one table row per unit, one line per cover point and a last line such as ``coverage: lines 95.2% branches 93.8% cover points 33 of 33``. The report is kept in ``build/coverage/report.txt``. To see which lines and branches were missed, run ``verilator_coverage --annotate build/coverage/annotated build/coverage/data/*/*.dat`` from the top of the repository.

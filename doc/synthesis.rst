@@ -230,9 +230,7 @@ four far sources into local memory. Responses, data, counters and the tag
 count are checked against the reference model in ``dv/model`` as in the RTL
 tests.
 
-Results on the netlists of ``make synth``. The equivalence rows are on the
-current RTL. The netlist simulation rows are on the netlist of the previous
-RTL and have not been rerun since.
+Results on the netlists of ``make synth`` of the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -248,10 +246,10 @@ RTL and have not been rerun since.
      - none
    * - ``gls_requester``
      - both tests pass
-     - 15 min (reset from X 277 s, traffic 532 s)
+     - 12 min
    * - ``gls_bridge``
      - both tests pass
-     - 23 min (reset from X 245 s, traffic 1,093 s)
+     - 13 min
 
 The run times were taken on a shared machine under heavy load and include
 compilation. The netlist simulation runs at about one to two clock cycles per
