@@ -63,7 +63,7 @@ $(foreach build,$(BUILDS),$(eval PNR_NETLIST_$(build) := $(BUILD)/pnr/$(build)/$
 
 $(addprefix pnr_,$(BUILDS)): pnr_%: synth_%
 	$(call pnr,$*,$(TOP_$*),$(BUILD)/synth/$*/$(TOP_$*).v,$(BUILD)/pnr/$*)
-	$(MAKE) --no-print-directory eqcheck_$* NETLIST_$*=$(PNR_NETLIST_$*)
+	$(MAKE) --no-print-directory equiv_$* NETLIST_$*=$(PNR_NETLIST_$*)
 	$(MAKE) --no-print-directory gls_$*
 
 # Netlist sign-off of each build: equivalence with the RTL, then the netlist
@@ -72,11 +72,11 @@ $(addprefix pnr_,$(BUILDS)): pnr_%: synth_%
 NETLIST_requester ?= $(BUILD)/synth/requester/$(TOP_requester).v
 NETLIST_bridge ?= $(BUILD)/synth/bridge/$(TOP_bridge).v
 
-.PHONY: eqcheck gls $(addprefix eqcheck_,$(BUILDS)) $(addprefix gls_,$(BUILDS))
-eqcheck: $(addprefix eqcheck_,$(BUILDS))
+.PHONY: equiv gls $(addprefix equiv_,$(BUILDS)) $(addprefix gls_,$(BUILDS))
+equiv: $(addprefix equiv_,$(BUILDS))
 gls: $(addprefix gls_,$(BUILDS))
 
-$(addprefix eqcheck_,$(BUILDS)): eqcheck_%:
+$(addprefix equiv_,$(BUILDS)): equiv_%:
 	$(call equivalence,$*,$(TOP_$*),$(NETLIST_$*))
 
 $(addprefix gls_,$(BUILDS)): gls_%:

@@ -23,8 +23,8 @@ Missed targets and steps not run
      - State and reason
    * - Layout (``make pnr``)
      - Missed after two attempts. Neither build has been detail-routed, so there is no DRC count and no sign-off at either corner. The requester build, laid out whole from an earlier netlist, missed after global routing by 304.2 ps of setup (``apb_prdata``) and 230.2 ps of hold (``apb_pready``, ``apb_pslverr``) with 484 tracks of routing overflow. Hold repair found the rows too full for 920 of its fixes. The bridge build was placed only. The APB outputs have since been registered in the RTL, but the layout has not been run again.
-   * - Equivalence of the netlists (``make eqcheck_requester``, ``make eqcheck_bridge``)
-     - Not passed. With ``rst_n`` named as the reset, ``make eqcheck_requester`` reported one difference, at ``wdata_in[63]`` of the first ``u_ort.u_ctx`` macro tile in the first cycle after reset (2,069 s, 8.2 GB). The checker marked its counterexample as incomplete and it has not been replayed in simulation, so it is not known whether the netlist is wrong or the reference leaves that write data open while the tile is not written. Earlier runs without the reset gave no answer within 2,100 s. ``make eqcheck_bridge`` was not run, because one run needs about 9 GB and the requester has not passed. The netlist simulation of both builds passes (``make gls_requester``, ``make gls_bridge``).
+   * - Equivalence of the netlists (``make equiv_requester``, ``make equiv_bridge``)
+     - Not passed. With ``rst_n`` named as the reset, ``make equiv_requester`` reported one difference, at ``wdata_in[63]`` of the first ``u_ort.u_ctx`` macro tile in the first cycle after reset (2,069 s, 8.2 GB). The checker marked its counterexample as incomplete and it has not been replayed in simulation, so it is not known whether the netlist is wrong or the reference leaves that write data open while the tile is not written. Earlier runs without the reset gave no answer within 2,100 s. ``make equiv_bridge`` was not run, because one run needs about 9 GB and the requester has not passed. The netlist simulation of both builds passes (``make gls_requester``, ``make gls_bridge``).
    * - Hold timing and the fast corner
      - Only the layout attempts above timed hold and the fast corner. No complete layout has met them.
    * - Paths from ``rst_n`` to output ports

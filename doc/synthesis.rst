@@ -161,7 +161,7 @@ Two targets sign off a netlist of each build. Both take the netlist named by
 be checked by setting the variable. The tools and their settings are listed
 in ``tools/README.rst``.
 
-``make eqcheck_<build>`` proves the netlist equal to the RTL of its build,
+``make equiv_<build>`` proves the netlist equal to the RTL of its build,
 read with ``ATL_SYNTH_MACROS`` defined, so that the macros are compared at
 their pins. Both designs are held in reset (``rst_n`` low) for four cycles of
 ``clk`` and are then compared cycle by cycle. The proof therefore covers only
@@ -238,10 +238,10 @@ Results on the netlists of ``make synth`` of the current RTL.
    * - Target
      - Result
      - Run time
-   * - ``eqcheck_requester``
+   * - ``equiv_requester``
      - fails: not equivalent (exit 1), see below
      - 35 min (checker 2,069 s of a 2,100 s budget, 8.2 GB peak)
-   * - ``eqcheck_bridge``
+   * - ``equiv_bridge``
      - not run
      - none
    * - ``gls_requester``
@@ -550,6 +550,6 @@ The layout (``make pnr``) was tried twice on the requester build, which
 reached global routing and missed setup and hold, and once on the bridge
 build, which was placed only. Neither build was detail-routed, so no routed
 netlist exists and the fast corner has been timed only in those tries.
-``make eqcheck_requester`` ended with a difference that is not yet
-explained, and ``make eqcheck_bridge`` was not run. The netlist simulation
+``make equiv_requester`` ended with a difference that is not yet
+explained, and ``make equiv_bridge`` was not run. The netlist simulation
 results are given in the section on equivalence and netlist simulation.
