@@ -107,14 +107,24 @@ module atl_ort_log #(
   assign steal = steal_q;
 
   // Queue entries
+  //
+  // Allocation block. A queued tag can be released by a late response or a
+  // drain and pushed into the free list. We mark its entry at the push and
+  // block every allocation until the entry has read its context. The mark is
+  // a flop, so the block stays off the allocation path, and it is set a cycle
+  // after the push, before the free FIFO can show the tag at its head.
+  logic [QUEUE_DEPTH-1:0] freed_q;
+
   for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_entry
     logic write_first;
     logic write_second;
     logic read_here;
+    logic pushed;
 
     assign write_first  = accept[0] && (write_ptr_q == PTR_W'(e));
     assign write_second = accept[1] && (second_ptr == PTR_W'(e));
     assign read_here    = pop && (read_ptr_q == PTR_W'(e));
+    assign pushed       = push_valid && entry_valid_q[e] && (entry_q[e].tag == push_tag);
 
     always_ff @(posedge clk) begin
       if (write_first) begin
@@ -129,6 +139,14 @@ module atl_ort_log #(
         entry_valid_q[e] <= 1'b0;
       end else if (write_first || write_second || read_here) begin
         entry_valid_q[e] <= write_first || write_second;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        freed_q[e] <= 1'b0;
+      end else if (write_first || write_second || pushed) begin
+        freed_q[e] <= !(write_first || write_second);
       end
     end
   end
@@ -147,30 +165,6 @@ module atl_ort_log #(
       write_ptr_q <= write_ptr_q + PTR_W'(accept[0]) + PTR_W'(accept[1]);
       read_ptr_q  <= read_ptr_q + PTR_W'(pop);
       count_q     <= count_next;
-    end
-  end
-
-  // Allocation block. A queued tag can be released by a late response or a
-  // drain and pushed into the free list. We mark its entry at the push and
-  // block every allocation until the entry has read its context. The mark is
-  // a flop, so the block stays off the allocation path, and it is set a cycle
-  // after the push, before the free FIFO can show the tag at its head.
-  logic [QUEUE_DEPTH-1:0] freed_q;
-
-  for (genvar e = 0; e < QUEUE_DEPTH; e++) begin : g_freed
-    logic written;
-    logic pushed;
-
-    assign written = (accept[0] && (write_ptr_q == PTR_W'(e))) ||
-        (accept[1] && (second_ptr == PTR_W'(e)));
-    assign pushed  = push_valid && entry_valid_q[e] && (entry_q[e].tag == push_tag);
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        freed_q[e] <= 1'b0;
-      end else if (written || pushed) begin
-        freed_q[e] <= !written;
-      end
     end
   end
 
