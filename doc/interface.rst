@@ -10,7 +10,27 @@ Clock and reset
 
 The block has one clock (``clk``, 333 MHz in the reference flow) and one synchronous active-low reset (``rst_n``), so a reset always covers the whole block. A reset returns every tag to free with generation 0, every destination to healthy, every queue to empty, the counters and the error log to zero, and the session to invalid. RAM contents are not reset and never need to be. Every address map entry reads as not valid after reset, so every request completes with DECODE until software has written the map.
 
-While ``rst_n`` is low no port accepts a transfer: ``s_axi_arready``, ``s_axi_awready``, ``s_axi_wready``, ``apb_pready`` and ``tl_ready`` are low, no credit is returned and no message is sent. An AXI request in the first cycle after reset is accepted. A link request then waits in the table (pending, with its timer running) until software has written a session.
+The block registers ``rst_n`` before any unit sees it. In the cycles below, edge *n* is the rising edge of ``clk`` at which ``rst_n`` is first sampled low, and edge *m* is the first at which it is sampled high again. A reset may be as short as one cycle (*m* = *n* + 1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - What happens
+   * - *n*
+     - Every valid, ready and credit output is cleared, and so are ``lp_req``, ``apb_pready`` and ``irq``. From the cycle after edge *n* every port is idle. A transfer that completes at edge *n* itself is discarded: the block forgets an AXI request, a W beat, an APB write or a link message that it took at that edge, and never answers it.
+   * - *n* + 1, *n* + 2
+     - The units still run on their old state, but no port shows it. Their state is reset from edge *n* + 2 on.
+   * - *m* + 1
+     - The last edge at which the units are held in reset.
+   * - *m* + 2
+     - The units leave reset together. ``s_axi_arready``, ``s_axi_awready``, ``s_axi_wready`` and ``tl_ready`` rise after this edge, and so does ``apb_pready`` for an access that is waiting. The outputs stay idle from edge *n* to edge *m* + 2 for a reset of any length.
+
+An access presented in the first cycle after ``rst_n`` rises waits for its ready and then completes normally, with the block in its reset state. An APB access that is still selected when the reset ends is answered as a new access. A link request waits in the table (pending, with its timer running) until software has written a session, and nothing is sent while ``lp_ack`` is high.
+
+In the bridge build the AXI slave of local memory must be reset together with the block, from the same ``rst_n``. Otherwise a response to a request that the completer issued before the reset could come back on an AXI ID that a new request uses, and would be taken for its answer. AXI requires the same of both ends of any channel.
+
+Every output port is driven by a flop or by the read port of a RAM. No combinational path runs from an input port, ``rst_n`` included, to an output port.
 
 Ports
 -----
@@ -68,7 +88,7 @@ A W beat is taken no earlier than the cycle in which its AW is taken, and it can
 APB4 slave
 ~~~~~~~~~~
 
-``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12), ``apb_pwdata`` (32), ``apb_pstrb`` (4), ``apb_pprot`` (3) in, and ``apb_prdata`` (32), ``apb_pready``, ``apb_pslverr`` out. An access to an unmapped offset completes with ``apb_pslverr``. The three outputs come from flops, so every access takes at least one wait state. The only path from an input port to them is the gate that holds ``apb_pready`` low while ``rst_n`` is low. Accesses to the address map, the class table and the destination command register can wait longer. The wait states and the registers are listed in `Registers`_.
+``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12), ``apb_pwdata`` (32), ``apb_pstrb`` (4), ``apb_pprot`` (3) in, and ``apb_prdata`` (32), ``apb_pready``, ``apb_pslverr`` out. An access to an unmapped offset completes with ``apb_pslverr``. The three outputs come from flops, so every access takes at least one wait state. Accesses to the address map, the class table and the destination command register can wait longer. The wait states and the registers are listed in `Registers`_.
 
 Link port
 ~~~~~~~~~
@@ -321,7 +341,7 @@ Credits are counted in beats per VC. A message starts only when its VC holds cre
 
 The block keeps one VC 0 credit back from data-lane writes so that a read request can start on the header lane in the same cycle. A write therefore starts when VC 0 holds its beats plus one. The link layer must advertise at least 6 VC 0 credits and 4 VC 1 credits, or a 4-beat write or response could never start.
 
-``tl_ready`` is low in reset and rises in the first cycle after it. While it is low the link layer clears its credit state for this port, sends nothing to it and drops any credit the block returns. When it rises the block returns its full receive depth as credits (two per cycle per VC) and holds no TX credits, and the link layer returns its own receive depth to the block the same way. A reset therefore never leaves stale credits on either side.
+``tl_ready`` is low in reset and rises after edge *m* + 2 of `Clock and reset`_. While it is low the link layer clears its credit state for this port, sends nothing to it and drops any credit the block returns. When it rises the block returns its full receive depth as credits (two per cycle per VC) and holds no TX credits, and the link layer returns its own receive depth to the block the same way. A reset therefore never leaves stale credits on either side.
 
 Tags, generations and sessions
 ------------------------------

@@ -20,6 +20,7 @@ rtl/if/atl_tick_if.sv
 rtl/if/atl_tx_if.sv
 rtl/if/atl_walk_if.sv
 rtl/common/atl_clock_gate.sv
+rtl/common/atl_reset.sv
 rtl/common/atl_fifo.sv
 rtl/common/atl_fifo_ram.sv
 rtl/common/atl_ram_1p.sv

@@ -16,6 +16,7 @@ module atl_completer #(
 ) (
     input  logic                                      clk,
     input  logic                                      rst_n,
+    input  logic                                      port_en,
     // Only the local base and epoch length are used here
     /* verilator lint_off UNUSEDSIGNAL */
     input  atl_pkg::atl_cfg_t                         cfg,

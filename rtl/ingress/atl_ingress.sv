@@ -21,6 +21,7 @@ module atl_ingress #(
 ) (
     input  logic                                    clk,
     input  logic                                    rst_n,
+    input  logic                                    port_en,
     // The configuration is shared by every unit and ingress reads four of its fields
     /* verilator lint_off UNUSEDSIGNAL */
     input  atl_pkg::atl_cfg_t                       cfg,

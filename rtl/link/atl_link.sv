@@ -12,6 +12,7 @@ module atl_link #(
 ) (
     input logic              clk,
     input logic              rst_n,
+    input logic              port_en,
     // Only idle_cycles is used here
     /* verilator lint_off UNUSEDSIGNAL */
     input atl_pkg::atl_cfg_t cfg,

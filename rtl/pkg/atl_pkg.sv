@@ -207,4 +207,18 @@ package atl_pkg;
     logic drain_done;
   } atl_evt_t;
 
+  // Registered reset copies, one per unit
+  typedef enum int unsigned {
+    RST_INGRESS,
+    RST_ORT,
+    RST_MATCH,
+    RST_ROB,
+    RST_TIMEOUT,
+    RST_HEALTH,
+    RST_LINK,
+    RST_REGS,
+    RST_COMPLETER,
+    RST_COPIES
+  } rst_copy_e;
+
 endpackage

@@ -12,6 +12,7 @@ module atl_regs #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_en,
 
     input  logic        apb_psel,
     input  logic        apb_penable,

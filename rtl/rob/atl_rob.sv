@@ -18,6 +18,7 @@ module atl_rob #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_en,
 
     atl_rob_alloc_if.rob alloc,
     atl_rob_data_if.rob  rdata,

@@ -132,6 +132,16 @@ module atl_bridge_top (
     output logic         m_axi_rready
 );
 
+  logic [atl_pkg::RST_COPIES-1:0] rst_copy_n;
+  logic port_en;
+
+  atl_reset u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_copy_n(rst_copy_n),
+      .port_en   (port_en)
+  );
+
   atl_axi_if s_axi ();
 
   // Slave request side
@@ -231,7 +241,8 @@ module atl_bridge_top (
 
   atl_completer u_completer (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (rst_copy_n[atl_pkg::RST_COMPLETER]),
+      .port_en (port_en),
       .cfg     (cfg),
       .src_node(src_node),
       .tick    (timebase),
@@ -246,7 +257,8 @@ module atl_bridge_top (
       .HAS_COMPLETER(1'b1)
   ) u_core (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_copy_n      (rst_copy_n[atl_pkg::RST_COMPLETER-1:0]),
+      .port_en         (port_en),
       .src_node        (src_node),
       .s_axi           (s_axi),
       .apb_psel        (apb_psel),

@@ -5,7 +5,8 @@ module atl_core #(
     parameter bit HAS_COMPLETER = 1'b0
 ) (
     input logic clk,
-    input logic rst_n,
+    input logic [atl_pkg::RST_COMPLETER-1:0] rst_copy_n,
+    input logic port_en,
     input logic [atl_pkg::NODE_W-1:0] src_node,
 
     atl_axi_if s_axi,
@@ -102,7 +103,8 @@ module atl_core #(
 
   atl_ingress u_ingress (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (rst_copy_n[atl_pkg::RST_INGRESS]),
+      .port_en (port_en),
       .cfg     (cfg),
       .src_node(src_node),
       .evt     (evt_ingress),
@@ -123,7 +125,7 @@ module atl_core #(
 
   atl_ort u_ort (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_copy_n[atl_pkg::RST_ORT]),
       .cfg             (cfg),
       .alloc           (alloc),
       .tx              (tx),
@@ -145,7 +147,7 @@ module atl_core #(
 
   atl_rsp_match u_rsp_match (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (rst_copy_n[atl_pkg::RST_MATCH]),
       .rx      (rx_rsp),
       .rsp     (rsp),
       .rob_data(rob_data),
@@ -157,7 +159,8 @@ module atl_core #(
 
   atl_rob u_rob (
       .clk         (clk),
-      .rst_n       (rst_n),
+      .rst_n       (rst_copy_n[atl_pkg::RST_ROB]),
+      .port_en     (port_en),
       .alloc       (rob_alloc),
       .rdata       (rob_data),
       .cpl_match   (cpl_match),
@@ -172,7 +175,7 @@ module atl_core #(
 
   atl_timeout u_timeout (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (rst_copy_n[atl_pkg::RST_TIMEOUT]),
       .cfg     (cfg),
       .alloc   (alloc),
       .tagstate(tagstate),
@@ -185,7 +188,7 @@ module atl_core #(
 
   atl_health u_health (
       .clk          (clk),
-      .rst_n        (rst_n),
+      .rst_n        (rst_copy_n[atl_pkg::RST_HEALTH]),
       .cfg          (cfg),
       .strike       (strike),
       .walk         (walk),
@@ -205,7 +208,8 @@ module atl_core #(
       .HAS_COMPLETER(HAS_COMPLETER)
   ) u_link (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_copy_n[atl_pkg::RST_LINK]),
+      .port_en         (port_en),
       .cfg             (cfg),
       .tl_tx_d_valid   (tl_tx_d_valid),
       .tl_tx_d_sop     (tl_tx_d_sop),
@@ -244,7 +248,8 @@ module atl_core #(
 
   atl_regs u_regs (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (rst_copy_n[atl_pkg::RST_REGS]),
+      .port_en         (port_en),
       .apb_psel        (apb_psel),
       .apb_penable     (apb_penable),
       .apb_pwrite      (apb_pwrite),

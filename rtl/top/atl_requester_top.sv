@@ -91,6 +91,18 @@ module atl_requester_top (
     input  logic lp_ack
 );
 
+  logic [atl_pkg::RST_COMPLETER-1:0] rst_copy_n;
+  logic port_en;
+
+  atl_reset #(
+      .COPIES(atl_pkg::RST_COMPLETER)
+  ) u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_copy_n(rst_copy_n),
+      .port_en   (port_en)
+  );
+
   atl_axi_if s_axi ();
 
   // Slave request side
@@ -163,7 +175,8 @@ module atl_requester_top (
       .HAS_COMPLETER(1'b0)
   ) u_core (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_copy_n      (rst_copy_n),
+      .port_en         (port_en),
       .src_node        (src_node),
       .s_axi           (s_axi),
       .apb_psel        (apb_psel),
