@@ -18,7 +18,7 @@ The block registers ``rst_n`` before any unit sees it. In the cycles below, edge
    * - Edge
      - What happens
    * - *n*
-     - Every valid, ready and credit output is cleared, and so are ``lp_req``, ``apb_pready`` and ``irq``. From the cycle after edge *n* every port is idle. A transfer that completes at edge *n* itself is discarded: the block forgets an AXI request, a W beat, an APB write or a link message that it took at that edge, and never answers it.
+     - Every valid, ready and credit output is cleared, and so are ``lp_req``, ``apb_pready`` and ``irq``. From the cycle after edge *n* every port is idle. A transfer that completes at edge *n* still counts as taken before the reset, so the reset discards it like any other transfer in flight: an AXI request or W beat taken then is never answered, an APB write taken then is undone, and a link message received then is dropped. No transfer completes after edge *n* until the readies rise again.
    * - *n* + 1, *n* + 2
      - The units still run on their old state, but no port shows it. Their state is reset from edge *n* + 2 on.
    * - *m* + 1
