@@ -7,9 +7,32 @@ EQCHECK ?= eqcheck
 
 DEFAULT_SIM ?= poppy
 
-# $(call synth_lint,TOP,FILELIST,CLOCK_GATE)
+# $(call synth_lint,TOP,FILELIST,CLOCK_GATE,LOGDIR)
+#
+# The first run refuses latches outside the clock-gate wrapper, loops, and
+# undriven or multiply driven nets, with the wrapper as a black box. There its
+# enable looks like a clock, so every register that feeds an enable is
+# reported as clocking the gated bank (SV-258), and the race search behind
+# those reports runs out of work (SV-291). The second run reads the wrapper's
+# latch model and must show neither, which is what waives them in the first.
+# Any other warning fails, except SV-276 on the token, slot and pointer arrays
+# of 516 and 576 entries, whose indexes never pass the end by construction.
+LINT_GATE_WAIVED := SV-258 SV-291
+LINT_RANGE_WAIVED := \[0:515\]|\[0:575\]|\[575:0\]
+
 define synth_lint
-	$(GATESYN) lint --top $(1) --rules chip --no-latches --blackbox $(3) -f $(2)
+	@mkdir -p $(4)
+	$(GATESYN) lint --top $(1) --rules chip --no-latches --blackbox $(3) -f $(2) > $(4)/lint_gate_box.log 2>&1 \
+	  || { cat $(4)/lint_gate_box.log; exit 1; }
+	$(GATESYN) lint --top $(1) --rules chip -f $(2) > $(4)/lint_gate_model.log 2>&1 \
+	  || { cat $(4)/lint_gate_model.log; exit 1; }
+	@bad=$$( { grep '^Warning:' $(4)/lint_gate_box.log | grep -v -F $(foreach code,$(LINT_GATE_WAIVED),-e '[$(code)]'); \
+	  grep '^Warning:' $(4)/lint_gate_model.log; } | grep -v -E '\[SV-276\].*($(LINT_RANGE_WAIVED))' ); \
+	  gate=$$(awk '/^Warning: \[SV-(258|291)\]/ {n++} /^Note: \[SV-258\] [0-9]+ more/ {n += $$3} END {print n + 0}' \
+	    $(4)/lint_gate_box.log); \
+	  if [ -n "$$bad" ]; then echo "$$bad"; echo "synthesis lint: warnings that no waiver covers"; exit 1; fi; \
+	  echo "synthesis lint of $(1): no latch, loop, undriven or multiply driven net;" \
+	    "$$gate warnings of the black-boxed $(3) waived, none with its model"
 endef
 
 # cocotb on Poppy through its VPI; it exits 0 after a failed test, so the
