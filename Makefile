@@ -44,7 +44,7 @@ $(addprefix lint_,$(BUILDS)): lint_%:
 elab: $(addprefix elab_,$(BUILDS))
 
 $(addprefix elab_,$(BUILDS)): elab_%:
-	$(call synth_lint,$(TOP_$*),$(FLIST_$*),atl_clock_gate)
+	$(call synth_lint,$(TOP_$*),$(FLIST_$*),atl_clock_gate,$(BUILD)/elab/$*)
 
 # Full-size synthesis and timing of each build
 .PHONY: synth $(addprefix synth_,$(BUILDS))
