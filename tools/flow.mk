@@ -59,6 +59,9 @@ define synth
 	@grep -h 'FLOW-040\|FLOW-042\|FLOW-046' $(3)/synth.log | tee $(3)/summary.txt
 	@cat $(3)/results.rpt $(3)/worst_ends.rpt >> $(3)/summary.txt
 	@cat $(3)/results.rpt
+	@grep -qx 'no path is found' $(3)/io_paths.rpt || \
+	  { echo "paths from input ports to output ports in $(1):"; cat $(3)/io_paths.rpt; exit 1; }
+	@echo "no path from an input port to an output port in $(1)"
 endef
 
 # Options that start MODULE from random values for the random-start runs

@@ -61,3 +61,7 @@ report_checks -path_count 500 -format end > $out_dir/endpoints.rpt
 report_checks -path_count 10 > $out_dir/worst_paths.rpt
 report_memories > $out_dir/memories.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
+
+# Paths from an input port to an output port, which the design must not have
+report_checks -from [all_inputs -no_clocks] -to [all_outputs] -unconstrained -path_count 100 -format end \
+  > $out_dir/io_paths.rpt
