@@ -1,7 +1,7 @@
 Design review record
 ====================
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second review of the plan added cases 1 to 6 at the end of the table, and the Murphi models added their own counterexamples (M and P rows). Every fault below was fixed in the plan or the design, except M5, which is a rule on the link layer and the remote node. Later changes to the timeout pipeline, the error log capture and the low-power wake were reviewed the same way (C rows), and the L rows are faults that tests of those changes found. A test that fails today is listed in the known-issues list.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second review of the plan added cases 1 to 6 at the end of the table, and the Murphi models added their own counterexamples (M and P rows). Every fault below was fixed in the plan or the design, except M5, which is a rule on the link layer and the remote node. Later changes to the timeout pipeline, the error log capture and the low-power wake were reviewed the same way (C rows), and the L rows are faults that tests of those changes found. The registered reset was reviewed the same way (S rows). A test that fails today is listed in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -177,3 +177,23 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - low
      - Not fixed, listed in the known-issues list.
      - None
+   * - S1
+     - ``rst_n`` is low for one cycle. The neighbours leave reset at once, but the output flops still carry the old state for two more cycles, so the completer's AW and first W beat reach local memory, the delayed reset then erases the burst, and RVALID drops without a handshake.
+     - high
+     - Every valid, ready and credit output flop is cleared by ``rst_n`` itself and held clear until the units have left reset, so every port is idle from the cycle after ``rst_n`` is first sampled low, for a reset of any length.
+     - ``test_reset_ports.test_reset_one_cycle_mid_traffic``, ``test_reset_ports.test_reset_two_cycles_mid_traffic``, ``test_reset_ports.test_reset_first_cycle_after``, each on both builds
+   * - S2
+     - An APB write to the session register completes in the cycle after ``rst_n`` falls, because PREADY is still a flop loaded high. The delayed reset then erases the session, software never writes it again, and every link request fails NOT_SENT.
+     - medium
+     - The readies are cleared as in S1, so only a transfer that completes at the edge where ``rst_n`` is first sampled low is lost, and the interface specification says it is discarded.
+     - ``test_reset_ports.test_reset_around_the_fall`` on both builds
+   * - S3
+     - During a long reset RVALID, BVALID and the completer's AR, AW and W valids stay driven for up to three cycles, against the AXI rule that VALID is low in reset.
+     - low
+     - As in S1.
+     - ``test_reset_ports.test_reset_long_mid_traffic`` on both builds, and the port monitor of every reset test
+   * - S4
+     - After a reset of the bridge build alone, local memory still answers requests issued before it, on AXI IDs that new requests use, and the answers are taken for the new requests.
+     - medium
+     - The interface specification requires local memory's AXI slave to be reset with the block.
+     - ``test_reset_local.test_reset_with_local_memory``

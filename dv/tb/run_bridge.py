@@ -53,6 +53,8 @@ def main():
     parser.add_argument("--env", nargs="*", default=[], help="NAME=VALUE pairs for the test")
     parser.add_argument("--no-build", action="store_true", help="run the simulator already built")
     parser.add_argument("--extra-source", nargs="*", default=[], help="sources missing from the file list")
+    parser.add_argument("--run-dir", default=None,
+                        help="folder of the run and its results, so runs of one build can go side by side")
     args = parser.parse_args()
 
     sources, includes, defines = gather_sources(args.top, not args.no_checkers)
@@ -122,7 +124,7 @@ def main():
         plusargs=plusargs,
         test_args=test_args,
         build_dir=build_dir,
-        test_dir=build_dir,
+        test_dir=Path(args.run_dir).resolve() if args.run_dir else build_dir,
         results_xml=f"{results_name}.xml",
         extra_env=extra_env,
         seed=args.seed,
