@@ -3,12 +3,15 @@ module atl_ingress_chk #(
     parameter int unsigned ID_W = atl_pkg::AXI_ID_W,
     parameter int unsigned DATA_W = atl_pkg::DATA_W,
     parameter int unsigned WBUF_BEATS = 32,
+    parameter int unsigned STAGE_DEPTH = 8,
+    localparam int unsigned STAGE_CNT_W = $clog2(STAGE_DEPTH + 1),
     localparam int unsigned REQ_W = ID_W + atl_pkg::AXI_ADDR_W + 8 + 3 + 2 + 1 + 4 + 3,
     localparam int unsigned W_W = DATA_W + DATA_W / 8 + 1,
     localparam int unsigned SLOT_W = $clog2(WBUF_BEATS)
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_en,
 
     // AXI request channels
     input logic             arvalid,
@@ -21,6 +24,10 @@ module atl_ingress_chk #(
     input logic             wready,
     input logic [  W_W-1:0] w_payload,
     input logic             wlast,
+
+    // Room behind the readies
+    input logic                   ar_queue_ready,
+    input logic [STAGE_CNT_W-1:0] stage_count,
 
     // W beats against their AW
     input logic       aw_take,
@@ -60,9 +67,13 @@ module atl_ingress_chk #(
 
   default disable iff (!rst_n);
 
-  // Nothing is accepted in reset
-  a_ready_low_in_reset :
-  assert property (disable iff (1'b0) !rst_n |-> !arready && !awready && !wready);
+  // Readies are flops loaded with port_en, and show room that is already there
+  a_ready_low_after_port_off :
+  assert property (disable iff (1'b0) !port_en |=> !arready && !awready && !wready);
+  a_ar_room :
+  assert property (arready |-> ar_queue_ready);
+  a_aw_room :
+  assert property (awready |-> (stage_count < STAGE_CNT_W'(STAGE_DEPTH)));
 
   // AXI handshakes
   a_ar_stable :
@@ -122,12 +133,14 @@ module atl_ingress_chk #(
 endmodule
 
 bind atl_ingress atl_ingress_chk #(
-    .ID_W      (ID_W),
-    .DATA_W    (DATA_W),
-    .WBUF_BEATS(WBUF_BEATS)
+    .ID_W       (ID_W),
+    .DATA_W     (DATA_W),
+    .WBUF_BEATS (WBUF_BEATS),
+    .STAGE_DEPTH(STAGE_DEPTH)
 ) u_ingress_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .port_en(port_en),
     .arvalid(axi.arvalid),
     .arready(axi.arready),
     .ar_payload({
@@ -142,6 +155,8 @@ bind atl_ingress atl_ingress_chk #(
     .wready(axi.wready),
     .w_payload({axi.wdata, axi.wstrb, axi.wlast}),
     .wlast(axi.wlast),
+    .ar_queue_ready(u_pipe.u_ar_queue.in_ready),
+    .stage_count(u_wbuf.stage_count),
     .aw_take(u_wbuf.aw_push),
     .w_open(u_wbuf.w_open),
     .w_at_tail(u_wbuf.data_ptr == u_wbuf.tail_ptr),

@@ -96,6 +96,7 @@ module atl_ingress #(
   ) u_wbuf (
       .clk             (clk),
       .rst_n           (rst_n),
+      .port_en         (port_en),
       .aw_valid        (axi.awvalid),
       .aw_ready        (axi.awready),
       .aw_id           (axi.awid),
@@ -138,6 +139,7 @@ module atl_ingress #(
   ) u_pipe (
       .clk                   (clk),
       .rst_n                 (rst_n),
+      .port_en               (port_en),
       .aperture_base         (cfg.aperture_base),
       .window_shift          (cfg.window_shift),
       .ar_valid              (axi.arvalid),

@@ -19,6 +19,7 @@ module atl_ingress_pipe #(
 ) (
     input logic        clk,
     input logic        rst_n,
+    input logic        port_en,
     input logic [63:0] aperture_base,
     input logic [ 5:0] window_shift,
 
@@ -81,6 +82,8 @@ module atl_ingress_pipe #(
   localparam int unsigned WINDOW_W = $clog2(NUM_WINDOWS);
   localparam int unsigned CLASS_ENTRIES = 1 << ID_W;
   localparam int unsigned AR_W = ID_W + 64 + 8 + 3 + 1;
+  localparam int unsigned AR_DEPTH = 2;
+  localparam int unsigned AR_CNT_W = $clog2(AR_DEPTH + 1);
 
   typedef logic [MAX_BEATS-1:0][SLOT_W-1:0] slots_t;
 
@@ -135,7 +138,8 @@ module atl_ingress_pipe #(
   } map_entry_t;
 
   // AR skid queue
-  logic                         ar_in_ready;
+  logic                         ar_push;
+  logic                         ar_pop;
   logic                         ar_out_valid;
   logic                         ar_out_ready;
   logic       [       AR_W-1:0] ar_out_data;
@@ -145,7 +149,8 @@ module atl_ingress_pipe #(
   logic       [            2:0] ar_q_prot;
   logic                         ar_q_supported;
   logic                         ar_supported;
-  logic       [            1:0] ar_count;
+  logic       [   AR_CNT_W-1:0] ar_count;
+  logic       [   AR_CNT_W-1:0] ar_count_next;
 
   // Stages
   logic                         s0_valid;
@@ -223,22 +228,26 @@ module atl_ingress_pipe #(
       .supported(ar_supported)
   );
 
+  assign ar_push = ar_valid && ar_ready;
+
+  // ARREADY already holds the room of the queue
+  /* verilator lint_off PINCONNECTEMPTY */
   atl_fifo #(
-      .DEPTH(2),
+      .DEPTH(AR_DEPTH),
       .WIDTH(AR_W)
   ) u_ar_queue (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (ar_valid),
-      .in_ready (ar_in_ready),
+      .in_valid (ar_push),
+      .in_ready (),
       .in_data  ({ar_id, ar_addr, ar_len, ar_prot, ar_supported}),
       .out_valid(ar_out_valid),
       .out_ready(ar_out_ready),
       .out_data (ar_out_data),
       .count    (ar_count)
   );
+  /* verilator lint_on PINCONNECTEMPTY */
 
-  assign ar_ready = rst_n && ar_in_ready;
   assign {ar_q_id, ar_q_addr, ar_q_len, ar_q_prot, ar_q_supported} = ar_out_data;
 
   // Round-robin pick between reads and staged writes
@@ -246,6 +255,14 @@ module atl_ingress_pipe #(
   assign s0_load = (ar_out_valid || aw_head_valid) && (!s0_valid || s0_adv);
   assign aw_head_pop = s0_load && pick_aw;
   assign ar_out_ready = s0_load && !pick_aw;
+
+  // ARREADY for the next cycle counts the pop of this cycle
+  assign ar_pop = ar_out_valid && ar_out_ready;
+  assign ar_count_next = ar_count + AR_CNT_W'(ar_push) - AR_CNT_W'(ar_pop);
+
+  always_ff @(posedge clk) begin
+    ar_ready <= port_en && (ar_count_next != AR_CNT_W'(AR_DEPTH));
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -16,6 +16,7 @@ module atl_ingress_wbuf #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_en,
 
     // AW and W
     input  logic              aw_valid,
@@ -76,6 +77,9 @@ module atl_ingress_wbuf #(
   logic [CNT_W-1:0] stage_count;
   logic [CNT_W-1:0] complete_count;
   logic [7:0] w_beat;
+  logic [PTR_W-1:0] data_ptr_next;
+  logic [CNT_W-1:0] stage_count_next;
+  logic [CNT_W-1:0] complete_count_next;
 
   logic aw_supported;
   logic aw_push;
@@ -85,6 +89,10 @@ module atl_ingress_wbuf #(
   logic w_take;
   logic w_store;
   logic w_done;
+  logic aw_room_next;
+  logic w_open_next;
+  logic open_supported_next;
+  logic w_room_next;
 
   // Slot free map
   logic [WBUF_BEATS-1:0] slot_free;
@@ -92,6 +100,8 @@ module atl_ingress_wbuf #(
   logic [WBUF_BEATS-1:0] slot_take;
   logic [SLOT_W-1:0] free_slot;
   logic slot_available;
+  logic slot_spare;
+  logic slot_available_next;
 
   function automatic logic [WBUF_BEATS-1:0] slot_mask(input logic [MAX_BEATS-1:0][SLOT_W-1:0] slots,
                                                       input logic [LEN_W-1:0] len);
@@ -118,8 +128,7 @@ module atl_ingress_wbuf #(
       .supported(aw_supported)
   );
 
-  assign aw_ready = rst_n && (stage_count != CNT_W'(STAGE_DEPTH));
-  assign aw_push  = aw_valid && aw_ready;
+  assign aw_push = aw_valid && aw_ready;
 
   always_ff @(posedge clk) begin
     if (aw_push) begin
@@ -139,14 +148,10 @@ module atl_ingress_wbuf #(
   end
 
   // W beats belong to the oldest AW whose data is not complete, and with no
-  // such AW staged to the AW taken in this cycle. For the latter, WREADY asks
-  // for a free slot even if the write is unsupported, to keep the AW check off
-  // the AWVALID to WREADY path.
+  // such AW staged to the AW taken in this cycle
   assign w_open      = (stage_count != complete_count);
   assign w_supported = w_open ? stage_supported[data_ptr] : aw_supported;
   assign w_len       = w_open ? stage_len[data_ptr] : aw_len;
-  assign w_ready     = rst_n && (w_open ? (!w_supported || slot_available) :
-                                          (aw_push && slot_available));
   assign w_take      = w_valid && w_ready;
   assign w_store     = w_take && w_supported;
   assign w_done      = w_take && (w_beat == w_len);
@@ -158,6 +163,10 @@ module atl_ingress_wbuf #(
   end
 
   // Pointers and counts
+  assign data_ptr_next       = w_done ? next_ptr(data_ptr) : data_ptr;
+  assign stage_count_next    = stage_count + CNT_W'(aw_push) - CNT_W'(head_pop);
+  assign complete_count_next = complete_count + CNT_W'(w_done) - CNT_W'(head_pop);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       head_ptr       <= '0;
@@ -174,13 +183,13 @@ module atl_ingress_wbuf #(
         head_ptr <= next_ptr(head_ptr);
       end
       if (w_done) begin
-        data_ptr <= next_ptr(data_ptr);
+        data_ptr <= data_ptr_next;
       end
       if (aw_push != head_pop) begin
-        stage_count <= aw_push ? stage_count + 1'b1 : stage_count - 1'b1;
+        stage_count <= stage_count_next;
       end
       if (w_done != head_pop) begin
-        complete_count <= w_done ? complete_count + 1'b1 : complete_count - 1'b1;
+        complete_count <= complete_count_next;
       end
       if (w_take) begin
         w_beat <= w_done ? '0 : w_beat + 1'b1;
@@ -207,6 +216,7 @@ module atl_ingress_wbuf #(
   end
 
   assign slot_available = |slot_free;
+  assign slot_spare     = |(slot_free & (slot_free - 1'b1));
 
   always_comb begin
     slot_take = '0;
@@ -231,6 +241,33 @@ module atl_ingress_wbuf #(
     end else if (w_store || alloc_free_valid || tx_free_valid || beat_free_valid) begin
       slot_free <= (slot_free & ~slot_take) | slot_release;
     end
+  end
+
+  // Readies for the next cycle
+
+  // A beat taken now uses the lowest free slot, so a slot is left if a second
+  // one was free or one is released in this cycle.
+  assign slot_available_next = (w_store ? slot_spare : slot_available) || (|slot_release);
+
+  assign aw_room_next = (stage_count_next != CNT_W'(STAGE_DEPTH));
+  assign w_open_next = (stage_count_next != complete_count_next);
+  assign open_supported_next = (aw_push && (data_ptr_next == tail_ptr)) ?
+      aw_supported : stage_supported[data_ptr_next];
+
+  // With no write open, WREADY rises only for an AW that is waiting now.
+  // AWVALID holds until the AW is taken, so it is taken with the beat. A beat
+  // that comes with a fresh AW goes in the next cycle.
+  always_comb begin
+    if (w_open_next) begin
+      w_room_next = !open_supported_next || slot_available_next;
+    end else begin
+      w_room_next = aw_valid && !aw_ready && aw_room_next && (!aw_supported || slot_available_next);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    aw_ready <= port_en && aw_room_next;
+    w_ready  <= port_en && w_room_next;
   end
 
   // Data buffer, strobes above data

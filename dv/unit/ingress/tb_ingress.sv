@@ -4,6 +4,7 @@ module tb_ingress #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_off,
 
     // Configuration
     input logic [63:0] aperture_base,
@@ -106,6 +107,7 @@ module tb_ingress #(
 
   atl_cfg_t cfg;
   atl_evt_t evt;
+  logic port_en;
 
   atl_axi_if axi ();
   atl_tbl_if tbl ();
@@ -129,11 +131,18 @@ module tb_ingress #(
     cfg.session = session;
   end
 
+  // Port enable as the top drives it. It rises in the first cycle in which the
+  // unit's reset is high and is low while the reset is. port_off takes the port
+  // down while the unit runs, as the top does in the cycles before a reset
+  // reaches the unit.
+  assign port_en = rst_n && !port_off;
+
   atl_ingress #(
       .NUM_TAGS(NUM_TAGS)
   ) dut (
       .clk     (clk),
       .rst_n   (rst_n),
+      .port_en (port_en),
       .cfg     (cfg),
       .src_node(src_node),
       .evt     (evt),

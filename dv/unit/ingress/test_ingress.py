@@ -79,6 +79,7 @@ class Harness:
             "all_quarantined": 0,
             "local_avail": 1,
             "rsv_avail": NUM_TAGS,
+            "port_off": 0,
         }
         self.headers = []
         self.beats = []
@@ -92,6 +93,7 @@ class Harness:
         self.aw_accept_cycles = []
         self.w_accept_cycles = []
         self.w_accepted = 0
+        self.port_off_cycles = []
         self.base = BASE
 
     def set_inputs(self):
@@ -170,6 +172,8 @@ class Harness:
 
     def sample(self):
         dut = self.dut
+        if dut.port_off.value:
+            self.port_off_cycles.append(self.cycle)
         if not dut.rst_n.value:
             return
         if dut.arvalid.value and dut.arready.value:
@@ -573,18 +577,21 @@ async def table_readback_and_reset(dut):
     assert [int(answer) for answer in answers[:2]] == [(1 << 10) | 0x2AB, 2], answers
     assert str(answers[2][10]) == "0", answers
 
-    # Readies are low in reset and a read in the first cycle after it is taken
+    # The readies fall at the first edge in reset and rise at the first edge
+    # out of it, so a read that waits through the reset is taken right after
     await FallingEdge(dut.clk)
     dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
     harness.read(0, window_addr(0, 0))
-    await ReadOnly()
-    assert not int(dut.arready.value) and not int(dut.awready.value) and not int(dut.wready.value)
-    await harness.cycles(3)
+    for _ in range(3):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        assert not int(dut.arready.value) and not int(dut.awready.value) and not int(dut.wready.value)
     await FallingEdge(dut.clk)
     dut.rst_n.value = 1
     start_cycle = harness.cycle
     await harness.settle()
-    assert harness.ar_accept_cycles[-1] == start_cycle
+    assert harness.ar_accept_cycles[-1] == start_cycle + 1
     assert harness.completions[-1][1] == ERR_DECODE
 
 
@@ -815,7 +822,9 @@ async def reads_stream_behind_withheld_write(dut):
 async def write_data_taken_with_its_address(dut):
     harness = await start(dut)
 
-    # Single-beat writes, each beat on the edge of its own AW
+    # WREADY is a flop, so with no write open it can rise only for an AW that
+    # is already waiting. A beat that comes with a fresh AW goes in the next
+    # cycle, and a stream of single-beat writes still takes one beat a cycle.
     harness.beats.clear()
     harness.headers.clear()
     first_aw, first_w = len(harness.aw_accept_cycles), len(harness.w_accept_cycles)
@@ -823,32 +832,51 @@ async def write_data_taken_with_its_address(dut):
     await harness.settle()
     aw_cycles = harness.aw_accept_cycles[first_aw:]
     w_cycles = harness.w_accept_cycles[first_w:]
-    assert w_cycles == aw_cycles, (aw_cycles, w_cycles)
+    assert w_cycles == [cycle + 1 for cycle in aw_cycles], (aw_cycles, w_cycles)
     assert aw_cycles[-1] - aw_cycles[0] == len(writes) - 1, aw_cycles
     expected_write_beats(harness, writes)
 
-    # A burst: the first beat goes with its AW and the rest follow one a cycle
+    # A burst after a fresh AW: the beats follow one a cycle from the next cycle
     harness.beats.clear()
     harness.headers.clear()
     first_aw, first_w = len(harness.aw_accept_cycles), len(harness.w_accept_cycles)
     write = harness.write(1, window_addr(3, 0x400), 3, seed=40)
     await harness.settle()
     aw_cycle = harness.aw_accept_cycles[first_aw]
-    assert harness.w_accept_cycles[first_w:] == [aw_cycle + beat for beat in range(4)]
+    assert harness.w_accept_cycles[first_w:] == [aw_cycle + 1 + beat for beat in range(4)]
     expected_write_beats(harness, [write])
 
-    # An unsupported write: its first beat is taken with the AW too, then all are dropped
+    # An AW held back by the port waits, so its first beat goes with it, for a
+    # single beat and for a burst
+    for length, seed in ((0, 42), (3, 43)):
+        harness.beats.clear()
+        harness.headers.clear()
+        first_aw, first_w = len(harness.aw_accept_cycles), len(harness.w_accept_cycles)
+        harness.knobs["port_off"] = 1
+        await harness.cycles(1)
+        write = harness.write(1, window_addr(4, 0x100), length, seed=seed)
+        await harness.cycles(4)
+        harness.knobs["port_off"] = 0
+        await harness.settle()
+        aw_cycle = harness.aw_accept_cycles[first_aw]
+        assert aw_cycle == harness.port_off_cycles[-1] + 2
+        assert harness.w_accept_cycles[first_w:] == [aw_cycle + beat for beat in range(length + 1)]
+        expected_write_beats(harness, [write])
+
+    # An unsupported write: all of its beats are taken and dropped
     harness.beats.clear()
     harness.headers.clear()
     first_aw, first_w = len(harness.aw_accept_cycles), len(harness.w_accept_cycles)
     harness.write(2, window_addr(0, 0), length=7)
     await harness.settle()
     aw_cycle = harness.aw_accept_cycles[first_aw]
-    assert harness.w_accept_cycles[first_w:] == [aw_cycle + beat for beat in range(8)]
+    assert harness.w_accept_cycles[first_w:] == [aw_cycle + 1 + beat for beat in range(8)]
     assert harness.completions.pop()[1] == ERR_UNSUPPORTED
     assert not harness.headers and not harness.beats
 
-    # Beats sent ahead of their AW wait for it, then the first goes on its edge
+    # Beats sent ahead of their AW wait for it
+    harness.beats.clear()
+    harness.headers.clear()
     first_w = len(harness.w_accept_cycles)
     write = harness.write(3, window_addr(2, 0x80), 1, seed=41)
     harness.aw.pop()
@@ -858,7 +886,7 @@ async def write_data_taken_with_its_address(dut):
     harness.aw.append(write)
     await harness.settle()
     aw_cycle = harness.aw_accept_cycles[first_aw]
-    assert harness.w_accept_cycles[first_w:] == [aw_cycle, aw_cycle + 1]
+    assert harness.w_accept_cycles[first_w:] == [aw_cycle + 1, aw_cycle + 2]
     expected_write_beats(harness, [write])
 
     # With the buffer full the AW is still taken, and its beat waits for a slot
@@ -888,8 +916,11 @@ async def first_cycle_after_reset(dut):
     harness.set_inputs()
     cocotb.start_soon(harness.run())
 
-    # Valids are held through reset, so every ready must stay low until the release
-    for _ in range(5):
+    # Valids are held through reset. The readies are flops, so they hold no
+    # value before the first edge, are low from it until the release, and rise
+    # at the first edge out of reset. The beat goes with its AW, which waited.
+    await RisingEdge(dut.clk)
+    for _ in range(4):
         await FallingEdge(dut.clk)
         await ReadOnly()
         assert not int(dut.arready.value) and not int(dut.awready.value) and not int(dut.wready.value)
@@ -897,6 +928,80 @@ async def first_cycle_after_reset(dut):
     dut.rst_n.value = 1
     release = harness.cycle
     await harness.settle()
-    assert harness.ar_accept_cycles == [release]
-    assert harness.aw_accept_cycles == [release]
-    assert harness.w_accept_cycles == [release]
+    assert harness.ar_accept_cycles == [release + 1]
+    assert harness.aw_accept_cycles == [release + 1]
+    assert harness.w_accept_cycles == [release + 1]
+
+
+def accepted_while_port_off(harness, cycles):
+    """Transfers taken in a cycle whose ready flop loaded a low port enable."""
+    off = set(harness.port_off_cycles)
+    return [cycle for cycle in cycles if cycle - 1 in off]
+
+
+@cocotb.test()
+async def readies_full_rate_and_port_enable(dut):
+    harness = await start(dut)
+
+    # One AR a cycle into the pipeline
+    first_ar = len(harness.ar_accept_cycles)
+    count = 64
+    for n in range(count):
+        harness.read(n % 16, window_addr(n % 8, n * 64 % 4096))
+    await harness.settle()
+    ar_cycles = harness.ar_accept_cycles[first_ar:]
+    assert ar_cycles == list(range(ar_cycles[0], ar_cycles[0] + count)), ar_cycles
+    assert len([h for h in harness.headers if h["lane"] == "hdr"]) == count
+
+    # One W beat a cycle across write boundaries, the first one cycle after the first AW
+    harness.headers.clear()
+    first_aw, first_w = len(harness.aw_accept_cycles), len(harness.w_accept_cycles)
+    writes = [harness.write(n % 4, window_addr(n % 8, 0x800 + n * 256 % 0x800), 3, seed=n + 200)
+              for n in range(16)]
+    await harness.settle()
+    w_cycles = harness.w_accept_cycles[first_w:]
+    assert w_cycles == list(range(w_cycles[0], w_cycles[0] + 64)), w_cycles
+    assert w_cycles[0] == harness.aw_accept_cycles[first_aw] + 1
+    expected_write_beats(harness, writes)
+
+    # Port enable low in mid-traffic, for several cycles and for one. No ready
+    # is high in a cycle after one with the enable low, the readies are high
+    # again one cycle after it rises, and nothing is lost or repeated.
+    harness.headers.clear()
+    harness.beats.clear()
+    first_ar = len(harness.ar_accept_cycles)
+    first_aw, first_w = len(harness.aw_accept_cycles), len(harness.w_accept_cycles)
+    reads = []
+    writes = []
+    for n in range(60):
+        harness.read(n % 8, window_addr(n % 8, n * 64 % 4096))
+        reads.append(harness.ar[-1])
+        if n % 3 == 0:
+            writes.append(harness.write(n % 4, window_addr(n % 8, 0x400), 3, seed=n + 300))
+    windows = []
+    for off_cycles in (6, 1):
+        await harness.cycles(8)
+        harness.knobs["port_off"] = 1
+        await harness.cycles(off_cycles)
+        harness.knobs["port_off"] = 0
+        await harness.cycles(1)
+        windows.append(harness.port_off_cycles[-off_cycles:])
+    await harness.settle()
+
+    ar_cycles = harness.ar_accept_cycles[first_ar:]
+    aw_cycles = harness.aw_accept_cycles[first_aw:]
+    w_cycles = harness.w_accept_cycles[first_w:]
+    for name, cycles in (("AR", ar_cycles), ("AW", aw_cycles), ("W", w_cycles)):
+        assert not accepted_while_port_off(harness, cycles), (name, windows, cycles)
+    for window in windows:
+        assert window == list(range(window[0], window[0] + len(window))), window
+        assert window[-1] + 2 in ar_cycles, (window, ar_cycles)
+        assert window[-1] + 2 in w_cycles, (window, w_cycles)
+
+    read_headers = [h for h in harness.headers if h["lane"] == "hdr"]
+    assert len(read_headers) == len(reads)
+    for req, header in zip(reads, read_headers):
+        window = (req.addr - BASE) >> SHIFT
+        check_request_header(header, False, window, (req.addr - BASE) & ((1 << SHIFT) - 1),
+                             tclass=req.axi_id if req.axi_id < 4 else 0)
+    expected_write_beats(harness, writes)
