@@ -83,7 +83,7 @@ The slave has 512-bit data, 8-bit IDs and 64-bit addresses. ``s_axi_ruser`` and 
    * - Read data
      - ``s_axi_rid`` (8), ``s_axi_rdata`` (512), ``s_axi_rresp`` (2), ``s_axi_ruser`` (4), ``s_axi_rlast``, ``s_axi_rvalid``, ``s_axi_rready``
 
-A W beat is taken no earlier than the cycle in which its AW is taken, and it can be taken in that cycle, so the first beat of a write can go with its address. Beats sent ahead of their AW wait for it. The block's timeout bounds assume that the master accepts R and B responses. A master that holds RREADY or BREADY low delays every completion behind it by as long.
+A W beat is taken no earlier than the cycle in which its AW is taken. The first beat goes with its address when the AW was already waiting in the cycle before (``s_axi_awvalid`` high and ``s_axi_awready`` low), and otherwise one cycle after it, because ``s_axi_wready`` is a flop that rises only for a write it already knows of. Beats sent ahead of their AW wait for it. The block's timeout bounds assume that the master accepts R and B responses. A master that holds RREADY or BREADY low delays every completion behind it by as long.
 
 APB4 slave
 ~~~~~~~~~~
