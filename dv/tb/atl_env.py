@@ -233,7 +233,8 @@ class Env:
         self.apb.log.setLevel(logging.WARNING)
         for name in ("aw", "w", "b", "ar", "r"):
             getattr(self.axi, name).log.setLevel(logging.WARNING)
-        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start())
+        # The clock starts low, so the first rising edge already samples rst_n low
+        cocotb.start_soon(Clock(dut.clk, CLOCK_NS, unit="ns").start(start_high=False))
         cocotb.start_soon(self.run())
 
     # Errors
