@@ -5,6 +5,7 @@ module atl_link_chk #(
 ) (
     input logic         clk,
     input logic         rst_n,
+    input logic         port_en,
     input logic         tl_tx_d_valid,
     input logic         tl_tx_d_sop,
     input logic         tl_tx_d_eop,
@@ -85,6 +86,9 @@ module atl_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (tx_credit[0] >= 0) && (tx_credit[1] >= 0));
   a_rx_sent_within_credit :
   assert property (@(posedge clk) disable iff (!rst_n) (rx_credit[0] >= 0) && (rx_credit[1] >= 0));
+  a_rx_credit_within_depth :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (rx_credit[0] <= int'(RX_DEPTH_VC0)) && (rx_credit[1] <= int'(RX_DEPTH_VC1)));
 
   // Lanes
   a_data_lane_continues :
@@ -99,13 +103,21 @@ module atl_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) rx_count_vc1 <= 16'(RX_DEPTH_VC1));
 
   // Ready and reset
+  //
+  // These hold through reset. port_en clears every handshake output at the
+  // first edge of a reset, and tl_ready follows port_en by one cycle.
   a_not_ready_in_reset :
   assert property (@(posedge clk) !rst_n |=> !tl_ready);
+  a_idle_after_port_en :
+  assert property (@(posedge clk) !port_en |=> !tl_ready && !tl_tx_d_valid && !tl_tx_h_valid &&
+      (tl_rx_credit_vc0 == '0) && (tl_rx_credit_vc1 == '0) && !lp_req);
+  a_ready_follows_port_en :
+  assert property (@(posedge clk) port_en |=> tl_ready);
   a_no_credit_before_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk)
       !tl_ready |-> (tl_rx_credit_vc0 == '0) && (tl_rx_credit_vc1 == '0));
   a_nothing_sent_before_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !tl_ready |-> !tl_tx_d_valid && !tl_tx_h_valid);
+  assert property (@(posedge clk) !tl_ready |-> !tl_tx_d_valid && !tl_tx_h_valid);
 
   // Low-power handshake
   a_req_rises_with_ack_low :
@@ -124,6 +136,10 @@ module atl_link_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       lp_block
   ) |-> !tl_tx_h_valid && !(tl_tx_d_valid && tl_tx_d_sop));
+  a_nothing_starts_while_ack :
+  assert property (@(posedge clk) $past(
+      lp_ack
+  ) |-> !tl_tx_h_valid && !(tl_tx_d_valid && tl_tx_d_sop));
   a_link_acks_only_on_req :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(lp_ack) |-> $past(lp_req));
 
@@ -135,6 +151,7 @@ bind atl_link atl_link_chk #(
 ) u_link_chk (
     .clk             (clk),
     .rst_n           (rst_n),
+    .port_en         (port_en),
     .tl_tx_d_valid   (tl_tx_d_valid),
     .tl_tx_d_sop     (tl_tx_d_sop),
     .tl_tx_d_eop     (tl_tx_d_eop),

@@ -1,7 +1,8 @@
 // Link interface of the port: TX lanes and credits, RX queues and credit
-// return, and the low-power handshake. tl_ready rises one cycle after reset,
-// and from then on both sides hand out their receive depth as credits. In the
-// requester build inbound requests are dropped, counted and their credits freed.
+// return, and the low-power handshake. tl_ready is a flop loaded from port_en,
+// so it drops at the first edge of a reset and rises one cycle after the unit
+// leaves it, and from then on both sides hand out their receive depth as
+// credits. In the requester build inbound requests are dropped and counted.
 module atl_link #(
     parameter  bit          HAS_COMPLETER = 1'b0,
     parameter  int unsigned RX_DEPTH_VC0  = 32,
@@ -63,30 +64,21 @@ module atl_link #(
   logic rx_beat;
   logic quiet;
   logic ready_q;
-  logic tx_d_valid_q;
-  logic tx_h_valid_q;
   logic wake;
   logic lp_block;
 
-  // Ready to take traffic; low from the first cycle of a reset, because the
-  // link layer must see no credit and no ready while the logic is in reset
+  // Ready flop. The lane logic inside the unit reads this same flop, so a
+  // beat is taken only in a cycle in which the link layer saw tl_ready high.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!port_en) begin
       ready_q <= 1'b0;
     end else if (!ready_q) begin
       ready_q <= 1'b1;
     end
   end
 
-  assign tl_ready = ready_q & rst_n;
+  assign tl_ready = ready_q;
 
-  // A message cut by a reset is not shown to the link layer in the reset's first cycle
-  assign tl_tx_d_valid = tx_d_valid_q & rst_n;
-  assign tl_tx_h_valid = tx_h_valid_q & rst_n;
-
-  // TX takes the registered ready. It differs from tl_ready only in the first
-  // cycle of a reset, whose effects the reset clears, and it keeps rst_n off the
-  // lane readies that decide the ingress send and its write-buffer read.
   atl_link_tx #(
       .HAS_COMPLETER(HAS_COMPLETER),
       .CREDIT_W     (TX_CREDIT_W),
@@ -94,6 +86,7 @@ module atl_link #(
   ) u_tx (
       .clk             (clk),
       .rst_n           (rst_n),
+      .port_en         (port_en),
       .tl_ready        (ready_q),
       .block           (lp_block),
       .req_hdr         (req_hdr),
@@ -101,14 +94,14 @@ module atl_link #(
       .cpl_data        (cpl_data),
       .lk_tx_credit_vc0(lk_tx_credit_vc0),
       .lk_tx_credit_vc1(lk_tx_credit_vc1),
-      .tl_tx_d_valid   (tx_d_valid_q),
+      .tl_tx_d_valid   (tl_tx_d_valid),
       .tl_tx_d_sop     (tl_tx_d_sop),
       .tl_tx_d_eop     (tl_tx_d_eop),
       .tl_tx_d_vc      (tl_tx_d_vc),
       .tl_tx_d_hdr     (tl_tx_d_hdr),
       .tl_tx_d_data    (tl_tx_d_data),
       .tl_tx_d_be      (tl_tx_d_be),
-      .tl_tx_h_valid   (tx_h_valid_q),
+      .tl_tx_h_valid   (tl_tx_h_valid),
       .tl_tx_h_hdr     (tl_tx_h_hdr),
       .busy            (tx_busy)
   );
@@ -121,7 +114,8 @@ module atl_link #(
   ) u_rx (
       .clk             (clk),
       .rst_n           (rst_n),
-      .tl_ready        (tl_ready),
+      .port_en         (port_en),
+      .tl_ready        (ready_q),
       .block           (lp_block),
       .lk_rx_d_valid   (lk_rx_d_valid),
       .lk_rx_d_sop     (lk_rx_d_sop),
@@ -143,7 +137,7 @@ module atl_link #(
 
   // Idle and wake conditions
   assign rx_beat = lk_rx_d_valid | lk_rx_h_valid;
-  assign quiet = tl_ready & ~tagstate.any_busy & ~pwr.ingress_busy & ~pwr.rob_busy &
+  assign quiet = ready_q & ~tagstate.any_busy & ~pwr.ingress_busy & ~pwr.rob_busy &
       ~pwr.drain_busy & ~pwr.completer_busy & ~pwr.axi_activity & ~rx_beat & rx_empty &
       ~rx_credit_owed & ~tx_busy;
   // A drain started in low power must wake the link, because its marker is
@@ -154,6 +148,7 @@ module atl_link #(
   atl_link_pwr u_pwr (
       .clk        (clk),
       .rst_n      (rst_n),
+      .port_en    (port_en),
       .idle_cycles(cfg.idle_cycles),
       .quiet      (quiet),
       .wake       (wake),

@@ -1,6 +1,7 @@
 // Receive side of the link port: one queue per VC and the credit return.
 // Every beat popped from a queue gives one credit back, and the full depth of
 // each queue is owed from reset, so it goes out as soon as tl_ready is high.
+// Each queue stores only the header fields that its reader uses.
 module atl_link_rx #(
     parameter  bit          HAS_COMPLETER = 1'b1,
     parameter  int unsigned RX_DEPTH_VC0  = 32,
@@ -12,6 +13,7 @@ module atl_link_rx #(
 ) (
     input  logic                                         clk,
     input  logic                                         rst_n,
+    input  logic                                         port_en,
     input  logic                                         tl_ready,
     input  logic                                         block,
     input  logic                                         lk_rx_d_valid,
@@ -34,17 +36,54 @@ module atl_link_rx #(
 
   import atl_pkg::*;
 
-  localparam int unsigned ENTRY_W = 2 + HDR_W + DATA_W + STRB_W;
   localparam int unsigned OWED0_W = $clog2(RX_DEPTH_VC0 + 1);
   localparam int unsigned OWED1_W = $clog2(RX_DEPTH_VC1 + 1);
+  localparam int unsigned HDR_TAG_W = 9;
+  localparam int unsigned HDR_ADDR_W = 64;
+  localparam int unsigned PROT_W = 3;
+
+  // Queue entries hold only the fields that their reader uses, because a RAM
+  // column that nothing reads is still built and then removed by synthesis.
+  // The matcher reads no request field of a response, and no byte enables.
+  typedef struct packed {
+    logic [MARKER_W-1:0]  marker;
+    rsp_status_e          status;
+    logic [LEN_W-1:0]     len;
+    logic [NODE_W-1:0]    src;
+    logic [SESSION_W-1:0] session;
+    logic [GEN_W-1:0]     gen;
+    logic [HDR_TAG_W-1:0] tag;
+    msg_type_e            mtype;
+  } rsp_fields_t;
 
   typedef struct packed {
     logic              sop;
     logic              eop;
-    atl_hdr_t          hdr;
+    rsp_fields_t       hdr;
+    logic [DATA_W-1:0] data;
+  } rsp_entry_t;
+
+  // The completer reads neither the destination nor the status of a request
+  typedef struct packed {
+    logic [HDR_ADDR_W-1:0] addr;
+    logic [PROT_W-1:0]     prot;
+    logic [MARKER_W-1:0]   marker;
+    logic [LEN_W-1:0]      len;
+    logic [CLASS_W-1:0]    tclass;
+    logic [NODE_W-1:0]     src;
+    logic [SESSION_W-1:0]  session;
+    logic [GEN_W-1:0]      gen;
+    logic [HDR_TAG_W-1:0]  tag;
+    msg_type_e             mtype;
+  } req_fields_t;
+
+  typedef struct packed {
+    logic              sop;
+    logic              eop;
+    req_fields_t       hdr;
     logic [DATA_W-1:0] data;
     logic [STRB_W-1:0] be;
-  } entry_t;
+  } req_entry_t;
 
   // Beats of a message from its header; an error read response has one beat
   function automatic logic [LEN_W-1:0] beats_m1_of(msg_type_e mtype, rsp_status_e status,
@@ -59,111 +98,210 @@ module atl_link_rx #(
     return beats_m1;
   endfunction
 
-  entry_t              data_entry;
-  entry_t              hdr_entry;
-  entry_t              hdr_lane_mask;
-  entry_t              vc0_head;
-  entry_t              vc1_head;
-  logic                vc0_data_in;
-  logic                vc0_hdr_in;
-  logic                vc1_data_in;
-  logic                vc0_valid;
-  logic                vc0_ready;
-  logic                vc1_valid;
-  logic                vc0_pop;
-  logic   [CNT0_W-1:0] count_vc0;
-  logic   [CNT1_W-1:0] count_vc1;
-  logic                vc1_pop;
+  // Each takes the whole header and keeps the fields that its reader uses
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rsp_fields_t rsp_fields_of(atl_hdr_t hdr);
+    rsp_fields_t fields;
+    fields.marker  = hdr.marker;
+    fields.status  = hdr.status;
+    fields.len     = hdr.len;
+    fields.src     = hdr.src;
+    fields.session = hdr.session;
+    fields.gen     = hdr.gen;
+    fields.tag     = hdr.tag;
+    fields.mtype   = hdr.mtype;
+    return fields;
+  endfunction
 
-  assign data_entry = '{
-          sop: lk_rx_d_sop,
-          eop: lk_rx_d_eop,
-          hdr: atl_hdr_t'(lk_rx_d_hdr),
-          data: lk_rx_d_data,
-          be: lk_rx_d_be
-      };
-  assign hdr_entry = '{sop: 1'b1, eop: 1'b1, hdr: atl_hdr_t'(lk_rx_h_hdr), data: '0, be: '0};
+  function automatic req_fields_t req_fields_of(atl_hdr_t hdr);
+    req_fields_t fields;
+    fields.addr    = hdr.addr;
+    fields.prot    = hdr.prot;
+    fields.marker  = hdr.marker;
+    fields.len     = hdr.len;
+    fields.tclass  = hdr.tclass;
+    fields.src     = hdr.src;
+    fields.session = hdr.session;
+    fields.gen     = hdr.gen;
+    fields.tag     = hdr.tag;
+    fields.mtype   = hdr.mtype;
+    return fields;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // A header-lane entry writes only its header and flags to save RAM power
-  assign hdr_lane_mask = '{sop: 1'b1, eop: 1'b1, hdr: '1, data: '0, be: '0};
+  atl_hdr_t                data_hdr;
+  atl_hdr_t                lane_hdr;
+  logic                    vc0_data_in;
+  logic                    vc0_hdr_in;
+  logic                    vc1_data_in;
+  logic                    vc0_valid;
+  logic                    vc0_pop;
+  logic       [CNT0_W-1:0] count_vc0;
+  logic       [CNT1_W-1:0] count_vc1;
+  logic                    vc1_valid;
+  logic                    vc1_pop;
+  rsp_entry_t              vc1_entry;
+  rsp_entry_t              vc1_head;
+
+  assign data_hdr = atl_hdr_t'(lk_rx_d_hdr);
+  assign lane_hdr = atl_hdr_t'(lk_rx_h_hdr);
 
   assign vc0_data_in = tl_ready & lk_rx_d_valid & (lk_rx_d_vc == 1'(VC_REQ));
   assign vc1_data_in = tl_ready & lk_rx_d_valid & (lk_rx_d_vc == 1'(VC_RSP));
   assign vc0_hdr_in = tl_ready & lk_rx_h_valid;
 
-  // Queues
-  atl_link_rxq #(
-      .DEPTH(RX_DEPTH_VC0),
-      .WIDTH(ENTRY_W)
-  ) u_vc0 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in0_valid(vc0_data_in),
-      .in0_data (data_entry),
-      .in0_mask ({ENTRY_W{1'b1}}),
-      .in1_valid(vc0_hdr_in),
-      .in1_data (hdr_entry),
-      .in1_mask (hdr_lane_mask),
-      .out_valid(vc0_valid),
-      .out_ready(vc0_ready),
-      .out_data (vc0_head),
-      .count    (count_vc0)
-  );
+  // Responses to the matcher
+  assign vc1_entry = '{
+          sop: lk_rx_d_sop,
+          eop: lk_rx_d_eop,
+          hdr: rsp_fields_of(data_hdr),
+          data: lk_rx_d_data
+      };
 
   atl_link_rxq #(
       .DEPTH(RX_DEPTH_VC1),
-      .WIDTH(ENTRY_W)
+      .WIDTH($bits(rsp_entry_t))
   ) u_vc1 (
       .clk      (clk),
       .rst_n    (rst_n),
       .in0_valid(vc1_data_in),
-      .in0_data (data_entry),
-      .in0_mask ({ENTRY_W{1'b1}}),
+      .in0_data (vc1_entry),
+      .in0_mask ({$bits(rsp_entry_t) {1'b1}}),
       .in1_valid(1'b0),
-      .in1_data (data_entry),
-      .in1_mask ({ENTRY_W{1'b1}}),
+      .in1_data (vc1_entry),
+      .in1_mask ({$bits(rsp_entry_t) {1'b1}}),
       .out_valid(vc1_valid),
       .out_ready(rsp.ready),
       .out_data (vc1_head),
       .count    (count_vc1)
   );
 
-  // Responses to the matcher
+  always_comb begin
+    rsp.hdr         = '0;
+    rsp.hdr.marker  = vc1_head.hdr.marker;
+    rsp.hdr.status  = vc1_head.hdr.status;
+    rsp.hdr.len     = vc1_head.hdr.len;
+    rsp.hdr.src     = vc1_head.hdr.src;
+    rsp.hdr.session = vc1_head.hdr.session;
+    rsp.hdr.gen     = vc1_head.hdr.gen;
+    rsp.hdr.tag     = vc1_head.hdr.tag;
+    rsp.hdr.mtype   = vc1_head.hdr.mtype;
+  end
+
   assign rsp.valid    = vc1_valid;
   assign rsp.sop      = vc1_head.sop;
   assign rsp.eop      = vc1_head.eop;
   assign rsp.vc       = 1'(VC_RSP);
   assign rsp.beats_m1 = beats_m1_of(vc1_head.hdr.mtype, vc1_head.hdr.status, vc1_head.hdr.len);
-  assign rsp.hdr      = vc1_head.hdr;
   assign rsp.data     = vc1_head.data;
-  assign rsp.be       = vc1_head.be;
+  assign rsp.be       = '0;
   assign vc1_pop      = vc1_valid & rsp.ready;
 
   // Requests to the completer, or dropped in the requester build
   if (HAS_COMPLETER) begin : g_inbound
+    req_entry_t data_entry;
+    req_entry_t lane_entry;
+    req_entry_t lane_mask;
+    req_entry_t head;
+
+    assign data_entry = '{
+            sop: lk_rx_d_sop,
+            eop: lk_rx_d_eop,
+            hdr: req_fields_of(data_hdr),
+            data: lk_rx_d_data,
+            be: lk_rx_d_be
+        };
+    assign lane_entry = '{
+            sop: 1'b1,
+            eop: 1'b1,
+            hdr: req_fields_of(lane_hdr),
+            data: '0,
+            be: '0
+        };
+
+    // A header-lane entry writes only its header and flags to save RAM power
+    assign lane_mask = '{sop: 1'b1, eop: 1'b1, hdr: '1, data: '0, be: '0};
+
+    atl_link_rxq #(
+        .DEPTH(RX_DEPTH_VC0),
+        .WIDTH($bits(req_entry_t))
+    ) u_vc0 (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in0_valid(vc0_data_in),
+        .in0_data (data_entry),
+        .in0_mask ({$bits(req_entry_t) {1'b1}}),
+        .in1_valid(vc0_hdr_in),
+        .in1_data (lane_entry),
+        .in1_mask (lane_mask),
+        .out_valid(vc0_valid),
+        .out_ready(inb.ready),
+        .out_data (head),
+        .count    (count_vc0)
+    );
+
+    always_comb begin
+      inb.hdr         = '0;
+      inb.hdr.addr    = head.hdr.addr;
+      inb.hdr.prot    = head.hdr.prot;
+      inb.hdr.marker  = head.hdr.marker;
+      inb.hdr.len     = head.hdr.len;
+      inb.hdr.tclass  = head.hdr.tclass;
+      inb.hdr.src     = head.hdr.src;
+      inb.hdr.session = head.hdr.session;
+      inb.hdr.gen     = head.hdr.gen;
+      inb.hdr.tag     = head.hdr.tag;
+      inb.hdr.mtype   = head.hdr.mtype;
+    end
+
     assign inb.valid    = vc0_valid;
-    assign inb.sop      = vc0_head.sop;
-    assign inb.eop      = vc0_head.eop;
+    assign inb.sop      = head.sop;
+    assign inb.eop      = head.eop;
     assign inb.vc       = 1'(VC_REQ);
-    assign inb.beats_m1 = beats_m1_of(vc0_head.hdr.mtype, vc0_head.hdr.status, vc0_head.hdr.len);
-    assign inb.hdr      = vc0_head.hdr;
-    assign inb.data     = vc0_head.data;
-    assign inb.be       = vc0_head.be;
-    assign vc0_ready    = inb.ready;
+    assign inb.beats_m1 = (head.hdr.mtype == MSG_WR_REQ) ? head.hdr.len : '0;
+    assign inb.data     = head.data;
+    assign inb.be       = head.be;
+    assign vc0_pop      = vc0_valid & inb.ready;
     assign dropped      = 1'b0;
   end else begin : g_drop
-    assign inb.valid    = 1'b0;
-    assign inb.sop      = 1'b0;
-    assign inb.eop      = 1'b0;
-    assign inb.vc       = 1'(VC_REQ);
-    assign inb.beats_m1 = '0;
-    assign inb.hdr      = '0;
-    assign inb.data     = '0;
-    assign inb.be       = '0;
-    assign vc0_ready    = 1'b1;
-    assign dropped      = vc0_valid & vc0_head.sop;
+    // Only the first-beat flag is kept, to count each dropped message once
+    logic head_sop;
+
+    atl_link_rxq #(
+        .DEPTH(RX_DEPTH_VC0),
+        .WIDTH(1)
+    ) u_vc0 (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in0_valid(vc0_data_in),
+        .in0_data (lk_rx_d_sop),
+        .in0_mask (1'b1),
+        .in1_valid(vc0_hdr_in),
+        .in1_data (1'b1),
+        .in1_mask (1'b1),
+        .out_valid(vc0_valid),
+        .out_ready(1'b1),
+        .out_data (head_sop),
+        .count    (count_vc0)
+    );
+
+    // A request's header fields and the header lane go unread here
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_request;
+    assign unused_request = ^{lane_hdr, lk_rx_d_be};
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign inb.valid      = 1'b0;
+    assign inb.sop        = 1'b0;
+    assign inb.eop        = 1'b0;
+    assign inb.vc         = 1'(VC_REQ);
+    assign inb.beats_m1   = '0;
+    assign inb.hdr        = '0;
+    assign inb.data       = '0;
+    assign inb.be         = '0;
+    assign vc0_pop        = vc0_valid;
+    assign dropped        = vc0_valid & head_sop;
   end
-  assign vc0_pop = vc0_valid & vc0_ready;
 
   // Credit return
   logic [OWED0_W-1:0] owed_vc0;
@@ -190,9 +328,25 @@ module atl_link_rx #(
     end
   end
 
-  assign tl_rx_credit_vc0 = give_vc0;
-  assign tl_rx_credit_vc1 = give_vc1;
-  assign credit_owed      = (owed_vc0 != '0) | (owed_vc1 != '0);
-  assign empty            = (count_vc0 == '0) & (count_vc1 == '0);
+  // Credit output flops, cleared by port_en at the first edge of a reset. A
+  // credit given at that edge is lost, which is harmless because the owed
+  // counts are reset to the full depth behind it.
+  always_ff @(posedge clk) begin
+    if (!port_en) begin
+      tl_rx_credit_vc0 <= '0;
+      tl_rx_credit_vc1 <= '0;
+    end else begin
+      if ((give_vc0 != '0) || (tl_rx_credit_vc0 != '0)) begin
+        tl_rx_credit_vc0 <= give_vc0;
+      end
+      if ((give_vc1 != '0) || (tl_rx_credit_vc1 != '0)) begin
+        tl_rx_credit_vc1 <= give_vc1;
+      end
+    end
+  end
+
+  assign credit_owed = (owed_vc0 != '0) | (owed_vc1 != '0) | (tl_rx_credit_vc0 != '0) |
+      (tl_rx_credit_vc1 != '0);
+  assign empty = (count_vc0 == '0) & (count_vc1 == '0);
 
 endmodule

@@ -10,6 +10,7 @@ module atl_link_tx #(
 ) (
     input  logic                                       clk,
     input  logic                                       rst_n,
+    input  logic                                       port_en,
     input  logic                                       tl_ready,
     input  logic                                       block,
            atl_msg_if.sink                             req_hdr,
@@ -76,8 +77,8 @@ module atl_link_tx #(
   assign cpl_start_ok = cpl_fits & (cpl_turn | ~req_wants);
 
   assign req_hdr.ready = open && (credit_vc0 != '0);
-  assign req_data.ready = (owner == OWNER_REQ) | req_start_ok;
-  assign cpl_data.ready = HAS_COMPLETER && ((owner == OWNER_CPL) | cpl_start_ok);
+  assign req_data.ready = (tl_ready && (owner == OWNER_REQ)) | req_start_ok;
+  assign cpl_data.ready = HAS_COMPLETER && ((tl_ready && (owner == OWNER_CPL)) | cpl_start_ok);
 
   assign hdr_accept = req_hdr.valid & req_hdr.ready;
   assign req_accept = req_data.valid & req_data.ready;
@@ -125,8 +126,11 @@ module atl_link_tx #(
   end
 
   // Output registers
+  //
+  // The valids are cleared by port_en rather than rst_n, so they drop at the
+  // first edge of a reset. A message cut there is never finished.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!port_en) begin
       tl_tx_d_valid <= 1'b0;
       tl_tx_h_valid <= 1'b0;
     end else begin

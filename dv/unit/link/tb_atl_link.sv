@@ -2,9 +2,10 @@
 module tb_atl_link #(
     parameter bit HAS_COMPLETER = 1'b1
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic [15:0] idle_cycles,
+    input  logic        clk,
+    input  logic        rst_n,
+    input  logic [15:0] idle_cycles,
+    output logic        has_completer,
 
     output logic         tl_tx_d_valid,
     output logic         tl_tx_d_sop,
@@ -81,6 +82,20 @@ module tb_atl_link #(
 
   atl_pkg::atl_cfg_t cfg;
   atl_pkg::atl_evt_t evt;
+  logic              unit_rst_n;
+  logic              port_en;
+
+  assign has_completer = HAS_COMPLETER;
+
+  // Registered reset and port_en, made as the top makes them
+  atl_reset #(
+      .COPIES(1)
+  ) u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_copy_n(unit_rst_n),
+      .port_en   (port_en)
+  );
 
   // Cycle watchdog. Every test starts with a reset and runs for a few
   // thousand cycles, so a test still waiting this long after one has hung.
@@ -177,7 +192,8 @@ module tb_atl_link #(
       .HAS_COMPLETER(HAS_COMPLETER)
   ) u_dut (
       .clk             (clk),
-      .rst_n           (rst_n),
+      .rst_n           (unit_rst_n),
+      .port_en         (port_en),
       .cfg             (cfg),
       .tl_tx_d_valid   (tl_tx_d_valid),
       .tl_tx_d_sop     (tl_tx_d_sop),

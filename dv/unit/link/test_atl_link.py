@@ -1,12 +1,9 @@
 """Unit tests of atl_link against a model of the link layer."""
-import os
 import random
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
-
-HAS_COMPLETER = os.environ.get("HAS_COMPLETER", "1") == "1"
 
 MSG_RD_REQ, MSG_WR_REQ, MSG_DRAIN_MARKER = 0, 1, 2
 MSG_RD_RSP, MSG_WR_RSP, MSG_DRAIN_ANSWER = 4, 5, 6
@@ -17,6 +14,10 @@ FULL_BE = (1 << 64) - 1
 def make_hdr(mtype, tag=0, length=0, status=0, src=0, dst=0, addr=0):
     return (addr << 64) | (status << 44) | (length << 42) | (dst << 30) | (src << 20) \
         | (tag << 3) | mtype
+
+
+def has_completer(dut):
+    return dut.has_completer.value == 1
 
 
 def hdr_type(hdr):
@@ -103,8 +104,10 @@ class LinkLayer:
                 self.tx_owed = list(self.tx_depth)
             self.ready_seen = ready
             if not ready:
+                # A message cut by a reset is dropped with the credit state
                 self.tx_owed, self.tx_held, self.tx_buffer = [0, 0], [0, 0], [0, 0]
                 self.rx_credit = [0, 0]
+                self.tx_partial = None
                 continue
             for vc in range(2):
                 credit = int(getattr(dut, f"tl_rx_credit_vc{vc}").value)
@@ -221,11 +224,11 @@ async def test_tx_lanes(dut):
     writes = [message(MSG_WR_REQ, n, random.randrange(4)) for n in range(120)]
     responses = [message(random.choice((MSG_RD_RSP, MSG_WR_RSP, MSG_DRAIN_ANSWER)), n,
                          random.randrange(4), random.choice((0, 0, 0, 1)))
-                 for n in range(120)] if HAS_COMPLETER else []
+                 for n in range(120)] if has_completer(dut) else []
     tasks = [cocotb.start_soon(drive_source(dut, "req_hdr", [[(h, 0, 0)] for h in headers],
                                             single=True)),
              cocotb.start_soon(drive_source(dut, "req_data", writes, rate=0.6))]
-    if HAS_COMPLETER:
+    if has_completer(dut):
         tasks.append(cocotb.start_soon(drive_source(dut, "cpl_data", responses, rate=0.6)))
     for task in tasks:
         await task
@@ -320,7 +323,7 @@ async def test_rx_queues(dut):
     await wait_cycles(dut, 200)
 
     assert received["rsp"] == expected_vc1, "VC 1 stream differs"
-    if HAS_COMPLETER:
+    if has_completer(dut):
         assert received["inb"] == expected_vc0, "VC 0 stream differs"
     else:
         assert received["inb"] == []
@@ -476,7 +479,7 @@ async def test_low_power_wake_every_cycle(dut):
                 break
         else:
             assert False, f"port stuck in low power after a request at offset {offset}"
-        if HAS_COMPLETER:
+        if has_completer(dut):
             for _ in range(20):
                 await RisingEdge(dut.clk)
                 if hdr in delivered:
