@@ -40,6 +40,13 @@ module atl_link_chk #(
     return 1;
   endfunction
 
+  // Checks run while the unit is out of reset and its ports are enabled. The
+  // registered reset leaves rst_n unknown for the first edges of a
+  // simulation, while port_en follows the reset input at once.
+  logic live;
+
+  assign live = rst_n && port_en;
+
   // Shadow of the credits each side holds
   int   tx_credit   [2];
   int   rx_credit   [2];
@@ -76,36 +83,36 @@ module atl_link_chk #(
 
   // Credits
   a_tx_vc0_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       (tl_tx_d_valid || tl_tx_h_valid) |->
       (tx_credit[0] >= ((tl_tx_d_vc == 1'b0) ? d_sop_beats : 0) + (tl_tx_h_valid ? 1 : 0)));
   a_tx_vc1_credit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       (tl_tx_d_valid && tl_tx_d_vc == 1'b1) |-> (tx_credit[1] >= d_sop_beats));
   a_tx_credit_positive :
-  assert property (@(posedge clk) disable iff (!rst_n) (tx_credit[0] >= 0) && (tx_credit[1] >= 0));
+  assert property (@(posedge clk) disable iff (!live) (tx_credit[0] >= 0) && (tx_credit[1] >= 0));
   a_rx_sent_within_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) (rx_credit[0] >= 0) && (rx_credit[1] >= 0));
+  assert property (@(posedge clk) disable iff (!live) (rx_credit[0] >= 0) && (rx_credit[1] >= 0));
   a_rx_credit_within_depth :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!live)
       (rx_credit[0] <= int'(RX_DEPTH_VC0)) && (rx_credit[1] <= int'(RX_DEPTH_VC1)));
 
   // Lanes
   a_data_lane_continues :
-  assert property (@(posedge clk) disable iff (!rst_n) tl_tx_d_valid && d_in_message |-> !tl_tx_d_sop);
+  assert property (@(posedge clk) disable iff (!live) tl_tx_d_valid && d_in_message |-> !tl_tx_d_sop);
   a_data_lane_no_interleave :
-  assert property (@(posedge clk) disable iff (!rst_n) tl_tx_d_valid && !d_in_message |-> tl_tx_d_sop);
+  assert property (@(posedge clk) disable iff (!live) tl_tx_d_valid && !d_in_message |-> tl_tx_d_sop);
 
   // RX queues
   a_rx_vc0_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_count_vc0 <= 16'(RX_DEPTH_VC0));
+  assert property (@(posedge clk) disable iff (!live) rx_count_vc0 <= 16'(RX_DEPTH_VC0));
   a_rx_vc1_depth :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_count_vc1 <= 16'(RX_DEPTH_VC1));
+  assert property (@(posedge clk) disable iff (!live) rx_count_vc1 <= 16'(RX_DEPTH_VC1));
 
   // Ready and reset
   //
-  // These hold through reset. port_en clears every handshake output at the
-  // first edge of a reset, and tl_ready follows port_en by one cycle.
+  // port_en clears every handshake output at the first edge of a reset, and
+  // tl_ready follows port_en by one cycle.
   a_not_ready_in_reset :
   assert property (@(posedge clk) !rst_n |=> !tl_ready);
   a_idle_after_port_en :
@@ -114,34 +121,34 @@ module atl_link_chk #(
   a_ready_follows_port_en :
   assert property (@(posedge clk) port_en |=> tl_ready);
   a_no_credit_before_ready :
-  assert property (@(posedge clk)
+  assert property (@(posedge clk) disable iff (!live)
       !tl_ready |-> (tl_rx_credit_vc0 == '0) && (tl_rx_credit_vc1 == '0));
   a_nothing_sent_before_ready :
-  assert property (@(posedge clk) !tl_ready |-> !tl_tx_d_valid && !tl_tx_h_valid);
+  assert property (@(posedge clk) disable iff (!live) !tl_ready |-> !tl_tx_d_valid && !tl_tx_h_valid);
 
   // Low-power handshake
   a_req_rises_with_ack_low :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(lp_req) |-> !lp_ack);
+  assert property (@(posedge clk) disable iff (!live) $rose(lp_req) |-> !lp_ack);
   a_block_while_req :
-  assert property (@(posedge clk) disable iff (!rst_n) lp_req |-> lp_block);
+  assert property (@(posedge clk) disable iff (!live) lp_req |-> lp_block);
   a_block_until_ack_low :
-  assert property (@(posedge clk) disable iff (!rst_n) lp_ack |-> lp_block);
+  assert property (@(posedge clk) disable iff (!live) lp_ack |-> lp_block);
   a_block_falls_after_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(
+  assert property (@(posedge clk) disable iff (!live) $fell(
       lp_block
   ) |-> !$past(
       lp_ack
   ) && !lp_req);
   a_nothing_starts_while_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(
+  assert property (@(posedge clk) disable iff (!live) $past(
       lp_block
   ) |-> !tl_tx_h_valid && !(tl_tx_d_valid && tl_tx_d_sop));
   a_nothing_starts_while_ack :
-  assert property (@(posedge clk) $past(
+  assert property (@(posedge clk) disable iff (!live) $past(
       lp_ack
   ) |-> !tl_tx_h_valid && !(tl_tx_d_valid && tl_tx_d_sop));
   a_link_acks_only_on_req :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(lp_ack) |-> $past(lp_req));
+  assert property (@(posedge clk) disable iff (!live) $rose(lp_ack) |-> $past(lp_req));
 
 endmodule
 

@@ -11,6 +11,17 @@ RX_DEPTH = (32, 64)
 FULL_BE = (1 << 64) - 1
 
 
+def field_mask(*ranges):
+    return sum(((1 << (high + 1)) - (1 << low)) for high, low in ranges)
+
+
+# Header fields that the receive queues carry: the matcher reads marker,
+# status, len, src, session, gen, tag and type of a response, and the
+# completer reads all but the destination, status and reserved bits of a request
+RSP_FIELDS = field_mask((47, 42), (29, 0))
+REQ_FIELDS = field_mask((127, 64), (50, 46), (43, 40), (29, 0))
+
+
 def make_hdr(mtype, tag=0, length=0, status=0, src=0, dst=0, addr=0):
     return (addr << 64) | (status << 44) | (length << 42) | (dst << 30) | (src << 20) \
         | (tag << 3) | mtype
@@ -31,9 +42,14 @@ def beats_of(hdr):
     return 1
 
 
+# Header bits that decide a message's beats
+BEAT_FIELDS = field_mask((45, 42), (2, 0))
+
+
 def message(mtype, tag, length=0, status=0):
-    """A message as a list of (hdr, data, be) beats."""
+    """A message as a list of (hdr, data, be) beats, with random other header fields."""
     hdr = make_hdr(mtype, tag=tag, length=length, status=status, src=tag % 1024)
+    hdr |= random.getrandbits(128) & ~BEAT_FIELDS
     count = beats_of(hdr)
     if mtype in (MSG_RD_REQ, MSG_DRAIN_MARKER):
         return [(hdr, 0, 0)]
@@ -251,7 +267,7 @@ async def test_rx_queues(dut):
                    random.randrange(4), random.choice((0, 0, 0, 2))) for n in range(150)]
     vc0_data = [message(MSG_WR_REQ, n, random.randrange(4)) for n in range(100)]
     vc0_hdr = [make_hdr(random.choice((MSG_RD_REQ, MSG_DRAIN_MARKER)), tag=500 + n)
-               for n in range(200)]
+               | (random.getrandbits(128) & ~BEAT_FIELDS) for n in range(200)]
     expected_vc0 = []
     expected_vc1 = []
     received = {"rsp": [], "inb": []}
@@ -269,9 +285,10 @@ async def test_rx_queues(dut):
                 sop = int(getattr(dut, f"{prefix}_sop").value)
                 entry = (sop, int(getattr(dut, f"{prefix}_eop").value),
                          int(getattr(dut, f"{prefix}_hdr").value))
-                if entry[2] & 7 not in (MSG_RD_REQ, MSG_DRAIN_MARKER):
-                    entry += (int(getattr(dut, f"{prefix}_data").value),
-                              int(getattr(dut, f"{prefix}_be").value))
+                if prefix == "rsp":
+                    entry += (int(dut.rsp_data.value),)
+                elif entry[2] & 7 not in (MSG_RD_REQ, MSG_DRAIN_MARKER):
+                    entry += (int(dut.inb_data.value), int(dut.inb_be.value))
                 if sop:
                     entry += (int(getattr(dut, f"{prefix}_beats_m1").value),)
                 received[prefix].append(entry)
@@ -308,14 +325,18 @@ async def test_rx_queues(dut):
                 dut.lk_rx_d_hdr.value = hdr
                 dut.lk_rx_d_data.value = data
                 dut.lk_rx_d_be.value = be
-                entry = (int(sop), int(eop), hdr, data, be) + ((beats_m1,) if sop else ())
+                if vc:
+                    entry = (int(sop), int(eop), hdr & RSP_FIELDS, data)
+                else:
+                    entry = (int(sop), int(eop), hdr & REQ_FIELDS, data, be)
+                entry += (beats_m1,) if sop else ()
                 (expected_vc1 if vc else cycle_vc0).append(entry)
         if hdr_queue and random.random() < 0.5 and link.rx_credit[0] > 0:
             hdr = hdr_queue.pop(0)
             link.rx_credit[0] -= 1
             dut.lk_rx_h_valid.value = 1
             dut.lk_rx_h_hdr.value = hdr
-            cycle_vc0.append((1, 1, hdr, 0))
+            cycle_vc0.append((1, 1, hdr & REQ_FIELDS, 0))
         expected_vc0.extend(cycle_vc0)
     await RisingEdge(dut.clk)
     dut.lk_rx_d_valid.value = 0
@@ -555,3 +576,215 @@ async def test_low_power_wake_before_ack(dut):
     await RisingEdge(dut.clk)
     dut.completer_busy.value = 0
     assert "cancel" not in log
+
+
+class PortTrace:
+    """The port outputs after every clock edge, with the rst_n that the next edge samples."""
+
+    NAMES = ("tl_ready", "tl_tx_d_valid", "tl_tx_d_sop", "tl_tx_h_valid", "tl_rx_credit_vc0",
+             "tl_rx_credit_vc1", "lp_req", "lp_ack", "lp_block")
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.rows = []
+        cocotb.start_soon(self.run())
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            await ReadOnly()
+            row = {name: int(getattr(self.dut, name).value) for name in self.NAMES}
+            row["rst_n"] = int(self.dut.rst_n.value)
+            self.rows.append(row)
+
+    def sampled_rst_n(self, edge):
+        return self.rows[edge - 1]["rst_n"]
+
+    def last_reset(self):
+        """Edges n and m of the last reset, as indexes into rows."""
+        low = [edge for edge in range(1, len(self.rows))
+               if self.sampled_rst_n(edge) == 0 and self.sampled_rst_n(edge - 1) == 1]
+        assert low, "no reset in the trace"
+        first = low[-1]
+        last = next(edge for edge in range(first, len(self.rows)) if self.sampled_rst_n(edge))
+        return first, last
+
+
+async def reset_pulse(dut, length):
+    """Drive rst_n low so that exactly length edges sample it low."""
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 0
+    for _ in range(length):
+        await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+
+
+def check_reset_edges(trace, what):
+    """Outputs idle from edge n through m + 1, tl_ready high from edge m + 2 on."""
+    first, last = trace.last_reset()
+    for edge in range(first, last + 2):
+        row = trace.rows[edge]
+        for name in ("tl_ready", "tl_tx_d_valid", "tl_tx_h_valid", "tl_rx_credit_vc0",
+                     "tl_rx_credit_vc1", "lp_req"):
+            assert row[name] == 0, f"{what}: {name} high after edge n+{edge - first}"
+    assert trace.rows[last + 2]["tl_ready"] == 1, f"{what}: tl_ready low after edge m+2"
+    return first, last
+
+
+@cocotb.test()
+async def test_credit_return_after_reset(dut):
+    """After resets of 1, 2 and 5 cycles, tl_ready rises after edge m+2 and exactly the depth comes back."""
+    await start(dut)
+    trace = PortTrace(dut)
+    await wait_cycles(dut, 12)
+    for length in (1, 2, 5):
+        await reset_pulse(dut, length)
+        await wait_cycles(dut, 80)
+        first, last = check_reset_edges(trace, f"reset of {length}")
+        rise = last + 2
+        totals = [0, 0]
+        for edge in range(first, len(trace.rows)):
+            row = trace.rows[edge]
+            for vc in range(2):
+                credit = row[f"tl_rx_credit_vc{vc}"]
+                assert credit <= 2, f"{credit} credits in one cycle"
+                if credit:
+                    assert row["tl_ready"] == 1, f"credit with tl_ready low after edge {edge}"
+                    assert edge > rise, "credit before tl_ready rose"
+                totals[vc] += credit
+            assert row["tl_ready"] == (edge >= rise), f"tl_ready {row['tl_ready']} at edge {edge}"
+        assert totals == list(RX_DEPTH), f"reset of {length}: credits returned {totals}"
+
+        # Two per cycle from the cycle after tl_ready rose
+        for vc in range(2):
+            given = [trace.rows[edge][f"tl_rx_credit_vc{vc}"]
+                     for edge in range(rise + 1, rise + 1 + RX_DEPTH[vc] // 2)]
+            assert given == [2] * (RX_DEPTH[vc] // 2), f"VC {vc} credit pace {given}"
+
+        # Reset again partway through the next return
+        await wait_cycles(dut, random.randrange(3, 20))
+
+
+@cocotb.test()
+async def test_reset_pulse_mid_message(dut):
+    """A one-cycle reset in mid-message leaves the TX valids low until tl_ready rises."""
+    await start(dut)
+    trace = PortTrace(dut)
+    link = LinkLayer(dut, tx_depth=(16, 16), drain_rate=1.0)
+    writes = [message(MSG_WR_REQ, n, 3) for n in range(40)]
+    headers = [[(make_hdr(MSG_RD_REQ, tag=n, src=n), 0, 0)] for n in range(200)]
+    tasks = [cocotb.start_soon(drive_source(dut, "req_data", writes, rate=1.0)),
+             cocotb.start_soon(drive_source(dut, "req_hdr", headers, rate=0.3, single=True))]
+    if has_completer(dut):
+        responses = [message(MSG_RD_RSP, n, 3) for n in range(40)]
+        tasks.append(cocotb.start_soon(drive_source(dut, "cpl_data", responses, rate=1.0)))
+
+    # Wait for a data beat in the middle of a message
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if dut.tl_tx_d_valid.value == 1 and dut.tl_tx_d_sop.value == 0 \
+                and dut.tl_tx_d_eop.value == 0:
+            break
+    else:
+        assert False, "no multi-beat message on the data lane"
+    await reset_pulse(dut, 1)
+
+    # The sources stand for units that are reset two edges later
+    await wait_cycles(dut, 2)
+    for task in tasks:
+        task.cancel()
+    for name in ("req_data_valid", "req_hdr_valid", "cpl_data_valid"):
+        getattr(dut, name).value = 0
+    await wait_cycles(dut, 20)
+
+    first, last = check_reset_edges(trace, "one-cycle reset")
+    assert last == first + 1
+    rise = next(edge for edge in range(first, len(trace.rows)) if trace.rows[edge]["tl_ready"])
+    assert rise == last + 2, f"tl_ready rose after edge n+{rise - first}"
+    for edge in range(first, rise + 1):
+        row = trace.rows[edge]
+        assert row["tl_tx_d_valid"] == 0 and row["tl_tx_h_valid"] == 0, \
+            f"TX valid after edge n+{edge - first}"
+    sent_before = len(link.tx_messages["data"]), len(link.tx_messages["hdr"])
+
+    # A message offered after the reset goes out whole
+    fresh = [message(MSG_WR_REQ, 900 + n, random.randrange(4)) for n in range(6)]
+    fresh_headers = [make_hdr(MSG_RD_REQ, tag=300 + n, src=n) for n in range(6)]
+    tasks = [cocotb.start_soon(drive_source(dut, "req_data", fresh, rate=1.0)),
+             cocotb.start_soon(drive_source(dut, "req_hdr", [[(h, 0, 0)] for h in fresh_headers],
+                                            rate=1.0, single=True))]
+    for task in tasks:
+        await task
+    await wait_cycles(dut, 20)
+    assert not link.credit_errors, link.credit_errors[:3]
+    assert [beats for _, beats in link.tx_messages["data"][sent_before[0]:]] == fresh
+    assert link.tx_messages["hdr"][sent_before[1]:] == fresh_headers
+
+
+@cocotb.test()
+async def test_lp_req_across_reset(dut):
+    """A reset in low power clears lp_req at once, and nothing goes out while lp_ack stays high."""
+    await start(dut, idle_cycles=6)
+    trace = PortTrace(dut)
+    link = LinkLayer(dut)
+    for length, ack_hold in ((1, 12), (3, 4)):
+        # Enter low power
+        for _ in range(200):
+            await RisingEdge(dut.clk)
+            if dut.lp_req.value == 1:
+                break
+        else:
+            assert False, "lp_req never rose"
+        await wait_cycles(dut, 2)
+        dut.lp_ack.value = 1
+        await wait_cycles(dut, 4)
+        await ReadOnly()
+        assert dut.lp_req.value == 1 and dut.lp_block.value == 1
+
+        # Reset while the link layer is in low power; it keeps lp_ack high
+        # for a while after the reset, and a header message waits meanwhile
+        await reset_pulse(dut, length)
+        hdr = make_hdr(MSG_RD_REQ, tag=length, src=length)
+        sent_before = len(link.tx_messages["hdr"])
+        offer = cocotb.start_soon(drive_source(dut, "req_hdr", [[(hdr, 0, 0)]], rate=1.0,
+                                               single=True))
+        await wait_cycles(dut, ack_hold)
+        dut.lp_ack.value = 0
+        await offer
+        await wait_cycles(dut, 10)
+
+        first, last = check_reset_edges(trace, f"reset of {length} in low power")
+        ack_fall = next(edge for edge in range(first, len(trace.rows))
+                        if trace.rows[edge]["lp_ack"] == 0)
+        for edge in range(first, ack_fall + 1):
+            row = trace.rows[edge]
+            assert row["lp_req"] == 0, f"lp_req high after edge n+{edge - first}"
+            assert row["tl_tx_h_valid"] == 0 and row["tl_tx_d_valid"] == 0, \
+                f"sent while lp_ack was high, after edge n+{edge - first}"
+            if edge >= last + 2:
+                assert row["lp_block"] == 1, "lp_block low while lp_ack high"
+        assert link.tx_messages["hdr"][sent_before:] == [hdr], "message lost or repeated"
+
+        # The four-phase handshake runs as before: acknowledge, wake, release
+        for _ in range(200):
+            await RisingEdge(dut.clk)
+            if dut.lp_req.value == 1:
+                break
+        else:
+            assert False, "lp_req never rose after the reset"
+        dut.lp_ack.value = 1
+        await wait_cycles(dut, 2)
+        dut.axi_activity.value = 1
+        await RisingEdge(dut.clk)
+        dut.axi_activity.value = 0
+        for _ in range(4):
+            await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert dut.lp_req.value == 0 and dut.lp_block.value == 1
+        await RisingEdge(dut.clk)
+        dut.lp_ack.value = 0
+        await wait_cycles(dut, 2)
+        await ReadOnly()
+        assert dut.lp_block.value == 0
+        await RisingEdge(dut.clk)
