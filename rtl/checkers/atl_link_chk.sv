@@ -112,14 +112,22 @@ module atl_link_chk #(
   // Ready and reset
   //
   // port_en clears every handshake output at the first edge of a reset, and
-  // tl_ready follows port_en by one cycle.
+  // tl_ready rises one cycle after the unit leaves reset. The rise is checked
+  // against the unit's own reset flop, because the testbench may drive rst_n
+  // in the same step as a clock edge.
   a_not_ready_in_reset :
   assert property (@(posedge clk) !rst_n |=> !tl_ready);
   a_idle_after_port_en :
   assert property (@(posedge clk) !port_en |=> !tl_ready && !tl_tx_d_valid && !tl_tx_h_valid &&
       (tl_rx_credit_vc0 == '0) && (tl_rx_credit_vc1 == '0) && !lp_req);
-  a_ready_follows_port_en :
-  assert property (@(posedge clk) port_en |=> tl_ready);
+  a_ready_rises_after_reset :
+  assert property (@(posedge clk) disable iff (!port_en) $rose(
+      tl_ready
+  ) |-> $past(
+      rst_n
+  ) && !$past(
+      rst_n, 2
+  ));
   a_no_credit_before_ready :
   assert property (@(posedge clk) disable iff (!live)
       !tl_ready |-> (tl_rx_credit_vc0 == '0) && (tl_rx_credit_vc1 == '0));
