@@ -341,7 +341,7 @@ Credits are counted in beats per VC. A message starts only when its VC holds cre
 
 The block keeps one VC 0 credit back from data-lane writes so that a read request can start on the header lane in the same cycle. A write therefore starts when VC 0 holds its beats plus one. The link layer must advertise at least 6 VC 0 credits and 4 VC 1 credits, or a 4-beat write or response could never start.
 
-``tl_ready`` is low in reset and rises after edge *m* + 2 of `Clock and reset`_. While it is low the link layer clears its credit state for this port, sends nothing to it and drops any credit the block returns. When it rises the block returns its full receive depth as credits (two per cycle per VC) and holds no TX credits, and the link layer returns its own receive depth to the block the same way. A reset therefore never leaves stale credits on either side.
+``tl_ready`` is low in reset and rises after edge *m* + 2 of `Clock and reset`_. While it is low the link layer clears its credit state for this port, sends nothing to it and drops any credit the block returns. When it rises the block returns its full receive depth as credits (two per cycle per VC) and holds no TX credits, and the link layer returns its own receive depth to the block the same way. A reset therefore never leaves stale credits on either side. A message that a reset cuts off on a TX lane is never finished, and the link layer discards its beats when ``tl_ready`` falls.
 
 Tags, generations and sessions
 ------------------------------
