@@ -39,8 +39,10 @@ class LinkModel:
         self.tx_listeners = []
         self.rx_listeners = []
         self.lp_ack_delay = 3
+        self.lp_wake_delay = 0
         self.lp_ack = 0
         self.lp_counter = 0
+        self.lp_wake_counter = 0
 
     def reset_state(self):
         self.tx_credits = [0, 0]
@@ -193,9 +195,14 @@ class LinkModel:
                 self.lp_ack = 1
                 self.lp_counter = 0
         elif self.lp_ack and (not lp_req or not self.rx_idle()):
-            self.lp_ack = 0
+            # Leaving the low-power state takes lp_wake_delay more cycles
+            self.lp_wake_counter += 1
+            if self.lp_wake_counter > self.lp_wake_delay:
+                self.lp_ack = 0
+                self.lp_wake_counter = 0
         else:
             self.lp_counter = 0
+            self.lp_wake_counter = 0
 
         # TX lanes
         data_valid = int(dut.tl_tx_d_valid.value)
