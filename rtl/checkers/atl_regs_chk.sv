@@ -6,6 +6,7 @@ module atl_regs_chk #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_en,
 
     input logic        apb_psel,
     input logic        apb_penable,
@@ -37,38 +38,39 @@ module atl_regs_chk #(
     input logic                          irq
 );
 
-  // APB protocol
-  property p_no_ready_in_reset;
-    @(posedge clk) !rst_n |-> !apb_pready;
-  endproperty
-  a_no_ready_in_reset :
-  assert property (p_no_ready_in_reset);
+  // APB protocol. PREADY, PSLVERR and irq are idle from the cycle after the
+  // port rst_n falls until the unit has left reset.
+  a_idle_after_port_reset :
+  assert property (@(posedge clk) !port_en |=> !apb_pready && !apb_pslverr && !irq);
 
-  // PSLVERR is a flop and may stay high in the first cycle of a reset, where
-  // PREADY is held low and the bus ignores it
   a_error_only_on_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      apb_pslverr |-> apb_psel && apb_penable && apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) apb_pslverr |-> apb_pready);
+
+  a_error_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      apb_pslverr |-> apb_psel && apb_penable);
 
   a_unmapped_read_zero :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       apb_psel && apb_penable && apb_pready && apb_pslverr && !apb_pwrite |-> apb_prdata == '0);
 
   // Registered response
   a_wait_before_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       apb_pready |-> $past(apb_psel && apb_penable && !apb_pready));
 
   a_ready_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_pready |=> !apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) apb_pready |=> !apb_pready);
 
+  // A write decoded while port_en is low is undone by the reset that follows
   a_write_once :
-  assert property (@(posedge clk) disable iff (!rst_n) write_fire |=> apb_pready && !write_fire);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      write_fire && port_en |=> apb_pready && !write_fire);
 
   // The master must hold the transfer while PREADY is low
   a_master_holds :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      apb_psel && apb_penable && !apb_pready
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      apb_psel && apb_penable && !apb_pready && port_en
       |=> apb_psel && apb_penable && $stable(
       apb_paddr
   ) && $stable(
@@ -79,7 +81,7 @@ module atl_regs_chk #(
 
   // Table request
   a_tbl_held_until_ack :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       tbl_req_valid && !tbl_ack
       |=> tbl_req_valid && $stable(
       tbl_req_write
@@ -92,36 +94,38 @@ module atl_regs_chk #(
   ));
 
   a_tbl_drops_after_ack :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_req_valid && tbl_ack |=> !tbl_req_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      tbl_req_valid && tbl_ack |=> !tbl_req_valid);
 
   // Health command
   a_cmd_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) hcmd_cmd_valid |=> !hcmd_cmd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      hcmd_cmd_valid |=> !hcmd_cmd_valid);
 
   a_cmd_busy_with_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) hcmd_cmd_valid |-> cmd_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) hcmd_cmd_valid |-> cmd_busy);
 
   a_cmd_done_only_when_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) hcmd_cmd_done |-> cmd_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) hcmd_cmd_done |-> cmd_busy);
 
   // Counters move only upward between clears
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
     a_counter_monotonic :
-    assert property (@(posedge clk) disable iff (!rst_n) !cnt_clear |=> cnt_q[i] >= $past(
-        cnt_q[i]
-    ));
+    assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+        !cnt_clear |=> cnt_q[i] >= $past(cnt_q[i]));
   end
 
   // Error log
   a_log_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) log_count <= LOG_COUNT_W'(8));
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) log_count <= LOG_COUNT_W'(8));
 
   a_log_pop_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) log_pop |-> log_count != '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) log_pop |-> log_count != '0);
 
   // Interrupt
   a_irq_level :
-  assert property (@(posedge clk) disable iff (!rst_n) irq == |(int_status_q & int_enable_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      port_en |=> irq == |(int_status_q & int_enable_q));
 
 endmodule
 
@@ -132,6 +136,7 @@ bind atl_regs atl_regs_chk #(
 ) u_atl_regs_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .port_en       (port_en),
     .apb_psel      (apb_psel),
     .apb_penable   (apb_penable),
     .apb_pwrite    (apb_pwrite),

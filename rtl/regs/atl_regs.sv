@@ -246,13 +246,15 @@ module atl_regs #(
   assign write_strobed = 18'(merge_bytes('0, apb_pwdata, apb_pstrb));
 
   // Response flops
+  // port_en clears PREADY from the cycle after rst_n falls, so an access
+  // still held when the reset ends is decoded again and answered as new.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_q <= 1'b0;
       error_q <= 1'b0;
     end else if (respond || ready_q) begin
-      ready_q <= respond;
-      error_q <= respond && !mapped;
+      ready_q <= port_en & respond;
+      error_q <= port_en & respond & !mapped;
     end
   end
 
@@ -264,9 +266,7 @@ module atl_regs #(
     end
   end
 
-  // A response taken in the cycle before a reset is held off by rst_n, so no
-  // transfer completes in reset. This leaves one gate from rst_n to PREADY.
-  assign apb_pready  = ready_q & rst_n;
+  assign apb_pready  = ready_q;
   assign apb_pslverr = error_q;
   assign apb_prdata  = rdata_q;
 
@@ -648,6 +648,10 @@ module atl_regs #(
   logic [NUM_INTS-1:0] int_enable_q;
   logic [NUM_INTS-1:0] int_set;
   logic [NUM_INTS-1:0] int_clear;
+  logic [NUM_INTS-1:0] int_status_next;
+  logic [NUM_INTS-1:0] int_enable_next;
+  logic                int_enable_write;
+  logic                irq_q;
 
   always_comb begin
     int_set = '0;
@@ -669,12 +673,24 @@ module atl_regs #(
     int_clear[INT_LOG_NOT_EMPTY] = log_change && (log_count_next == '0);
   end
 
+  assign int_enable_write = write_fire && (addr == ADDR_INT_ENABLE);
+
+  always_comb begin
+    for (int b = 0; b < NUM_INTS; b++) begin
+      int_status_next[b] = (int_set[b] || int_clear[b]) ? int_set[b] : int_status_q[b];
+    end
+    int_enable_next = int_enable_q;
+    if (int_enable_write) begin
+      int_enable_next = NUM_INTS'(merge_bytes(32'(int_enable_q), apb_pwdata, apb_pstrb));
+    end
+  end
+
   for (genvar b = 0; b < NUM_INTS; b++) begin : g_int
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         int_status_q[b] <= 1'b0;
       end else if (int_set[b] || int_clear[b]) begin
-        int_status_q[b] <= int_set[b];
+        int_status_q[b] <= int_status_next[b];
       end
     end
   end
@@ -682,12 +698,22 @@ module atl_regs #(
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       int_enable_q <= '0;
-    end else if (write_fire && (addr == ADDR_INT_ENABLE)) begin
-      int_enable_q <= NUM_INTS'(merge_bytes(32'(int_enable_q), apb_pwdata, apb_pstrb));
+    end else if (int_enable_write) begin
+      int_enable_q <= int_enable_next;
     end
   end
 
-  assign irq = |(int_status_q & int_enable_q);
+  // irq is registered from the next status and enable, so it follows them
+  // in the same cycle as before. port_en holds it low through a reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= port_en & |(int_status_next & int_enable_next);
+    end
+  end
+
+  assign irq = irq_q;
 
   // Read data
   always_comb begin
