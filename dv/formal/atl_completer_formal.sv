@@ -15,6 +15,7 @@ module atl_completer_formal #(
 ) (
     input logic                clk,
     input logic                rst_n,
+    input logic                port_en,
     input logic                lp_block,
     // Inbound requests from VC 0
     input logic                inb_valid,
@@ -70,6 +71,7 @@ module atl_completer_formal #(
   ) u_completer (
       .clk     (clk),
       .rst_n   (rst_n),
+      .port_en (port_en),
       .cfg     (cfg),
       .src_node(NODE_W'(0)),
       .tick    (tick.client),
@@ -130,6 +132,17 @@ module atl_completer_formal #(
 
   always_ff @(posedge clk) begin
     started_q <= 1'b1;
+  end
+
+  // port_en and the unit reset as the registered reset makes them: port_en is
+  // low whenever the unit is in reset, and the unit enters reset at most two
+  // cycles after port_en falls
+  logic [1:0] port_off_q = '0;
+  logic [1:0] unit_reset_q = '0;
+
+  always_ff @(posedge clk) begin
+    port_off_q   <= {port_off_q[0], !port_en};
+    unit_reset_q <= {unit_reset_q[0], !rst_n};
   end
 
   // Events at the ports
@@ -357,6 +370,12 @@ module atl_completer_formal #(
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
+    end
+    if (!rst_n) begin
+      assume (!port_en);
+    end
+    if (port_off_q[1]) begin
+      assume (!rst_n || unit_reset_q != '0);
     end
     if (inb_valid) begin
       assume (!inb_sop || inb_mtype == 3'(MSG_RD_REQ) || inb_mtype == 3'(MSG_WR_REQ) ||

@@ -6,6 +6,7 @@ module atl_completer_chk #(
 ) (
     input logic                 clk,
     input logic                 rst_n,
+    input logic                 port_en,
     input logic                 lp_block,
     input logic                 inb_valid,
     input logic                 inb_ready,
@@ -85,7 +86,7 @@ module atl_completer_chk #(
   assign in_key  = {in_hdr.src, in_hdr.tag};
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !port_en) begin
       for (int k = 0; k < (1 << KEY_W); k++) owed[k] <= 1'b0;
       sequence_number <= 0;
       for (int n = 0; n < (1 << NODE_W); n++) owed_count[n] <= 0;
@@ -202,7 +203,7 @@ module atl_completer_chk #(
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || !port_en) begin
       taken_q <= '0;
       for (int i = 0; i < 256; i++) begin
         in_seq_q[0][i] <= '0;
@@ -233,7 +234,7 @@ module atl_completer_chk #(
         in_seq_q[in_write_req][in_hdr.src[7:0]] <= in_seq_q[in_write_req][in_hdr.src[7:0]] + 1'b1;
       end
     end
-    busy_q <= rst_n ? busy : '0;
+    busy_q <= (rst_n && port_en) ? busy : '0;
   end
 
   // Responses and drain answers, the same rules as the model above in concurrent form
@@ -252,52 +253,59 @@ module atl_completer_chk #(
   end
 
   a_rsp_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_out |-> rsp_owed);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) rsp_out |-> rsp_owed);
 
   a_answer_after :
-  assert property (@(posedge clk) disable iff (!rst_n) answer_out |-> answer_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) answer_out |-> answer_ready);
 
   // Slots are taken free and freed exactly once, after the response and the memory answer
   a_rsp_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       sent_valid |-> sent_status == RSP_TIMEOUT || mem_done_q[sent_slot]);
 
   a_slot_alloc :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc |-> !slot_open[alloc_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      alloc |-> !slot_open[alloc_slot]);
 
   a_slot_sent :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       sent_valid |-> taken_q[sent_slot] && !slot_sent_q[sent_slot]);
 
   a_slot_open :
-  assert property (@(posedge clk) disable iff (!rst_n) (slot_open & ~busy) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) (slot_open & ~busy) == '0);
 
   a_slot_free :
-  assert property (@(posedge clk) disable iff (!rst_n) (busy_q & ~busy & ~slot_done) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      (busy_q & ~busy & ~slot_done) == '0);
 
-  // AXI master handshakes
+  // AXI master handshakes. Only a reset may drop a valid that was not taken.
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) arvalid && !arready |=> arvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      arvalid && !arready && port_en |=> arvalid && $stable(
       ar_payload
   ));
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) awvalid && !awready |=> awvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      awvalid && !awready && port_en |=> awvalid && $stable(
       aw_payload
   ));
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) wvalid && !wready |=> wvalid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      wvalid && !wready && port_en |=> wvalid && $stable(
       w_payload
   ));
-  a_no_response_taken_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !rready && !bready);
+  a_idle_after_port_reset :
+  assert property (@(posedge clk)
+      !port_en |=> !arvalid && !awvalid && !wvalid && !rready && !bready);
   a_no_request_taken_in_reset :
   assert property (@(posedge clk) !rst_n |-> !inb_ready);
   a_no_start_while_blocked :
-  assert property (@(posedge clk) disable iff (!rst_n) lp_block |-> !(req_in || marker_in));
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      lp_block |-> !(req_in || marker_in));
 
   // The slot held for the next allocation is idle
   a_free_slot_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) free_found |-> !busy[free_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) free_found |-> !busy[free_slot]);
 
 endmodule
 
@@ -306,6 +314,7 @@ bind atl_completer atl_completer_chk #(
 ) u_completer_chk (
     .clk       (clk),
     .rst_n     (rst_n),
+    .port_en   (port_en),
     .lp_block  (pwr.lp_block),
     .inb_valid (inb.valid),
     .inb_ready (inb.ready),

@@ -4,6 +4,7 @@ rtl/if/atl_msg_if.sv
 rtl/if/atl_pwr_if.sv
 rtl/if/atl_tick_if.sv
 rtl/common/atl_clock_gate.sv
+rtl/common/atl_reset.sv
 rtl/common/atl_fifo.sv
 rtl/common/atl_ram_1r1w.sv
 rtl/completer/atl_completer_lists.sv

@@ -68,6 +68,18 @@ module tb_atl_completer (
 
   atl_pkg::atl_cfg_t cfg;
   atl_pkg::atl_evt_t evt;
+  logic              unit_rst_n;
+  logic              port_en;
+
+  // Registered reset, as at the top
+  atl_reset #(
+      .COPIES(1)
+  ) u_reset (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_copy_n(unit_rst_n),
+      .port_en   (port_en)
+  );
 
   atl_tick_if tick_if ();
   atl_msg_if inb ();
@@ -150,7 +162,8 @@ module tb_atl_completer (
 
   atl_completer u_dut (
       .clk     (clk),
-      .rst_n   (rst_n),
+      .rst_n   (unit_rst_n),
+      .port_en (port_en),
       .cfg     (cfg),
       .src_node(src_node),
       .tick    (tick_if),

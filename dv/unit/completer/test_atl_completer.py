@@ -615,18 +615,31 @@ async def test_local_memory_errors(dut):
     assert seen == {RSP_OKAY, RSP_SLVERR, RSP_DECERR}
 
 
+AXI_VALIDS = ("m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid")
+AXI_READIES = ("m_axi_rready", "m_axi_bready")
+
+# The unit sees rst_n through the registered reset: a top flop and a unit copy.
+# With edge n the first to sample rst_n low, its state is reset from edge n + 2.
+UNIT_RESET_DELAY = 2
+
+
 async def expect_quiet_in_reset(dut, cycles):
-    """Hold reset and check that no port takes or offers a transfer."""
+    """Hold reset and check that no port takes or offers a transfer.
+
+    The AXI outputs are idle from the cycle after the first edge that samples
+    rst_n low. The inbound ready and the response valid are internal and follow
+    the unit copy of the reset, one and two cycles later.
+    """
     dut.rst_n.value = 0
     for n in range(cycles):
         await RisingEdge(dut.clk)
         await ReadOnly()
-        assert dut.inb_ready.value == 0, "inbound request taken in reset"
-        assert dut.m_axi_rready.value == 0, "R taken in reset"
-        assert dut.m_axi_bready.value == 0, "B taken in reset"
-        if n > 0:
-            for name in ("m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid", "cpl_valid"):
-                assert getattr(dut, name).value == 0, f"{name} high in reset"
+        for name in AXI_VALIDS + AXI_READIES:
+            assert getattr(dut, name).value == 0, f"{name} high in reset"
+        if n >= UNIT_RESET_DELAY - 1:
+            assert dut.inb_ready.value == 0, "inbound request taken in reset"
+        if n >= UNIT_RESET_DELAY:
+            assert dut.cpl_valid.value == 0, "cpl_valid high in reset"
     await RisingEdge(dut.clk)
 
 
@@ -658,7 +671,9 @@ async def test_reset_mid_traffic(dut):
     cut = bench.cycle
     old_tags = {(r.src, r.tag) for r in before}
 
-    # An inbound read in the first cycle after reset is taken in that cycle
+    # An inbound read presented in the first cycle after reset waits while the
+    # unit is still in reset, and is taken in the first cycle after that. The
+    # AXI readies rise one cycle later, and nothing is offered before them.
     bench.ram.read_if.r_channel.set_pause_generator(random_pause(0.2))
     first = read_request(bench, 3, 200, length=0)
     expected_first = expected_read_words(bench, first)
@@ -668,10 +683,20 @@ async def test_reset_mid_traffic(dut):
     dut.inb_eop.value = 1
     dut.inb_beats_m1.value = 0
     dut.inb_hdr.value = hdr
-    await ReadOnly()
-    assert dut.inb_ready.value == 1, "request not taken in the first cycle after reset"
-    await RisingEdge(dut.clk)
+    for cycle in range(UNIT_RESET_DELAY + 1):
+        await ReadOnly()
+        taken = dut.inb_ready.value == 1
+        assert taken == (cycle == UNIT_RESET_DELAY), \
+            f"inbound ready is {int(taken)} in cycle {cycle} after reset"
+        for name in AXI_VALIDS + AXI_READIES:
+            assert getattr(dut, name).value == 0, f"{name} high before the unit left reset"
+        await RisingEdge(dut.clk)
     dut.inb_valid.value = 0
+    await ReadOnly()
+    for name in AXI_READIES:
+        assert getattr(dut, name).value == 1, f"{name} low after the unit left reset"
+    assert dut.m_axi_arvalid.value == 1, "first read not issued after it was taken"
+    await RisingEdge(dut.clk)
     bench.hold = False
 
     after = [read_request(bench, random.choice((3, 4, 500)), 201 + n) for n in range(10)] + \
@@ -701,14 +726,21 @@ async def test_random_start(dut):
     """From any initial state, one reset cycle leaves every output known and idle."""
     bench = Bench(dut)
     await bench.start(reset_cycles=1)
+
+    # The AXI outputs are cleared by the edge that samples rst_n low, and the
+    # rest by the unit reset two edges later
+    for cycle in range(UNIT_RESET_DELAY + 1):
+        await ReadOnly()
+        for name in AXI_VALIDS + AXI_READIES:
+            assert getattr(dut, name).value == 0, f"{name} not low {cycle} cycles after reset"
+        await RisingEdge(dut.clk)
     await ReadOnly()
     for name in ("inb_ready", "cpl_valid", "completer_busy", "cpl_local_timeout",
-                 "cpl_late_dropped", "m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid",
-                 "m_axi_rready", "m_axi_bready"):
+                 "cpl_late_dropped") + AXI_VALIDS + AXI_READIES:
         value = str(getattr(dut, name).value)
         assert all(bit in "01" for bit in value), f"{name} is {value} after reset"
-    for name in ("cpl_valid", "completer_busy", "cpl_local_timeout", "cpl_late_dropped",
-                 "m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid"):
+    for name in ("cpl_valid", "completer_busy", "cpl_local_timeout",
+                 "cpl_late_dropped") + AXI_VALIDS:
         assert getattr(dut, name).value == 0, f"{name} set after reset"
     await RisingEdge(dut.clk)
     fill_reads(bench)
@@ -725,3 +757,122 @@ async def test_random_start(dut):
         kind = MSG_RD_RSP if request.kind == MSG_RD_REQ else MSG_WR_RSP
         check_response(bench, request, table[(kind, request.src, request.tag)][1],
                        read_words=expected.get(id(request)))
+
+
+@cocotb.test()
+async def test_reset_pulse_in_flight(dut):
+    """A one-cycle reset with AR, AW and W held by local memory drops them at once."""
+    bench = Bench(dut, ram=False)
+    memory = ScriptedMemory(dut)
+    cocotb.start_soon(memory.run())
+    await bench.start()
+    memory.pause = 1.0
+    old = [read_request(bench, 8, 1, length=2), read_request(bench, 9, 2, length=0),
+           write_request(bench, 8, 3, length=3)]
+    for request in old:
+        bench.send(request)
+    for _ in range(50):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if all(getattr(dut, name).value == 1 for name in AXI_VALIDS):
+            break
+    else:
+        raise AssertionError("AR, AW and W never all in flight")
+    await RisingEdge(dut.clk)
+    bench.hold = True
+    dut.inb_valid.value = 0
+
+    # Edge n samples the pulse, and the unit leaves reset after edge n + 3
+    dut.rst_n.value = 0
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    for cycle in range(UNIT_RESET_DELAY + 1):
+        await ReadOnly()
+        for name in AXI_VALIDS + AXI_READIES:
+            assert getattr(dut, name).value == 0, f"{name} high {cycle} cycles after the pulse"
+        await RisingEdge(dut.clk)
+    memory.pause = 0.0
+    for cycle in range(20):
+        await ReadOnly()
+        for name in AXI_READIES:
+            assert getattr(dut, name).value == 1, f"{name} low after the unit left reset"
+        for name in AXI_VALIDS:
+            assert getattr(dut, name).value == 0, f"{name} offered a request from before reset"
+        await RisingEdge(dut.clk)
+
+    # New requests are served, and nothing from before the pulse reaches memory
+    memory.pause = 0.2
+    bench.hold = False
+    new = [read_request(bench, 8, 10 + n) for n in range(6)] + \
+        [write_request(bench, 9, 20 + n) for n in range(6)]
+    for request in new:
+        bench.send(request)
+    await bench.wait_idle()
+    table = index_responses(bench)
+    assert sorted(table) == sorted(
+        (MSG_RD_RSP if r.kind == MSG_RD_REQ else MSG_WR_RSP, r.src, r.tag) for r in new)
+    for request in new:
+        kind = MSG_RD_RSP if request.kind == MSG_RD_REQ else MSG_WR_RSP
+        words = None
+        if request.kind == MSG_RD_REQ:
+            words = [memory.word(LOCAL_BASE + request.addr + 64 * n)
+                     for n in range(request.len + 1)]
+        check_response(bench, request, table[(kind, request.src, request.tag)][1],
+                       read_words=words)
+    stale = [n for n in range(old[2].len + 1)
+             if LOCAL_BASE + old[2].addr + 64 * n in memory.written]
+    assert not stale, "a write beat from before the reset reached local memory"
+
+
+async def watch_master(dut, log):
+    """Record every AR taken by local memory and count R beats that wait for rready."""
+    log.update(ar=[], r_waits=0, r_beats=0)
+    cycle = 0
+    while True:
+        await RisingEdge(dut.clk)
+        cycle += 1
+        await ReadOnly()
+        if dut.m_axi_arvalid.value == 1 and dut.m_axi_arready.value == 1:
+            log["ar"].append((cycle, int(dut.m_axi_araddr.value), int(dut.m_axi_arid.value)))
+        if dut.m_axi_rvalid.value == 1:
+            log["r_beats"] += 1
+            log["r_waits"] += int(dut.m_axi_rready.value == 0)
+
+
+@cocotb.test()
+async def test_read_full_rate(dut):
+    """64 B reads leave on AR one per cycle and R is taken as it comes, also under stalls."""
+    bench = Bench(dut, ram=False)
+    memory = ScriptedMemory(dut)
+    cocotb.start_soon(memory.run())
+    await bench.start()
+    log = {}
+    cocotb.start_soon(watch_master(dut, log))
+    count = 300
+    for phase, pause in enumerate((0.0, 0.3)):
+        memory.pause = pause
+        bench.ready_rate = 1.0 if pause == 0.0 else 0.7
+        bench.responses.clear()
+        log.update(ar=[], r_waits=0, r_beats=0)
+        requests = [read_request(bench, n % 200, 2 * (n // 200) + phase, length=0)
+                    for n in range(count)]
+        for request in requests:
+            bench.send(request)
+        await bench.wait_idle()
+
+        # Every read reaches memory exactly once, in arrival order
+        issued = [(addr, ident) for _, addr, ident in log["ar"]]
+        assert issued == [(LOCAL_BASE + r.addr, r.src & 0xFF) for r in requests], \
+            "reads lost, repeated or reordered on AR"
+        table = index_responses(bench)
+        assert len(table) == count
+        for request in requests:
+            words = [memory.word(LOCAL_BASE + request.addr)]
+            check_response(bench, request, table[(MSG_RD_RSP, request.src, request.tag)][1],
+                           read_words=words)
+        if pause == 0.0:
+            span = log["ar"][-1][0] - log["ar"][0][0] + 1
+            dut._log.info("%d reads on AR in %d cycles, %d of %d R beats waited", count, span,
+                          log["r_waits"], log["r_beats"])
+            assert span <= count + count // 20, "AR not issued at full rate"
+            assert log["r_waits"] <= count // 20, "R not taken at full rate"
