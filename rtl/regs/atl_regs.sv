@@ -2,8 +2,9 @@
 // counters, error log and interrupt. PREADY, PSLVERR and PRDATA come from flops,
 // so every access takes one wait state, in which we decode it, do its write and
 // register its read data. Table accesses and a health command issued while the
-// previous one is busy wait longer, until the unit behind them answers. Every
-// flop is enabled only by an access, an event or a log push.
+// previous one is busy wait longer, until the unit behind them answers. Apart from
+// PREADY, PSLVERR and irq, every flop is enabled only by an access, an event or a
+// log push.
 module atl_regs #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST,
@@ -245,14 +246,13 @@ module atl_regs #(
   assign write_fire = respond & mapped & apb_pwrite;
   assign write_strobed = 18'(merge_bytes('0, apb_pwdata, apb_pstrb));
 
-  // Response flops
-  // port_en clears PREADY from the cycle after rst_n falls, so an access
-  // still held when the reset ends is decoded again and answered as new.
+  // Response flops. port_en clears them from the cycle after rst_n falls, so an
+  // access still held when the reset ends is decoded again and answered as new.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_q <= 1'b0;
       error_q <= 1'b0;
-    end else if (respond || ready_q) begin
+    end else begin
       ready_q <= port_en & respond;
       error_q <= port_en & respond & !mapped;
     end
