@@ -48,12 +48,14 @@ ignored without an error, and a read of a write-only register returns 0.
 registers that start an action (``TBL_DATA``, ``DEST_CMD``, ``INT_STATUS``,
 ``LOG_POP`` and ``CNT_CLEAR``) a byte whose strobe is low is taken as zero.
 
-While ``rst_n`` is low, ``PREADY`` is low and no transfer completes. A
-transfer whose access phase falls in the first cycle after reset is accepted
-with its wait state. If reset is asserted in the cycle in which ``PREADY``
-would have risen, the transfer does not complete and the reset clears the write
-that was already performed. A master that holds the transfer through the reset
-has it answered again afterwards.
+Reset uses the edges *n* and *m* of the interface specification, section Clock
+and reset. ``PREADY`` is cleared at edge *n* and can rise again only at edge
+*m* + 2, so no transfer completes in between. A transfer whose ``PREADY`` is high at edge *n*
+completes there, and the reset then undoes its write. A transfer that is still
+selected when the reset ends is answered as a new access, and its wait states
+count from the cycle before edge *m* + 2, the first in which the block decodes
+it. For example, a read of ``ID`` whose access phase starts in the cycle after
+edge *m* sees ``PREADY`` after edge *m* + 2, with two wait states.
 Reset returns every register to the value in the tables, so software must set
 up the block again after each reset, starting with a new session.
 
