@@ -6,8 +6,8 @@ module atl_rob_formal #(
     parameter logic [(1 << ID_W)-1:0] USED_IDS = 4'b0110,
     parameter int unsigned DATA_W = $clog2(NUM_TAGS) + atl_pkg::LEN_W,
     parameter int unsigned NUM_SLOTS = 4,
-    parameter int unsigned READ_GAP = 8,
-    parameter int unsigned WRITE_GAP = 6,
+    parameter int unsigned READ_GAP = 9,
+    parameter int unsigned WRITE_GAP = 7,
     localparam int unsigned TAG_W = $clog2(NUM_TAGS),
     localparam int unsigned TOKEN_W = TAG_W + 1,
     localparam int unsigned NUM_LOCAL = NUM_TAGS / 8,
@@ -18,6 +18,7 @@ module atl_rob_formal #(
 ) (
     input logic                                clk,
     input logic                                rst_n,
+    input logic                                port_en,
     // Ingress
     input logic                                append_valid,
     input logic [TOKEN_W-1:0]                  append_token,
@@ -68,6 +69,7 @@ module atl_rob_formal #(
   ) u_rob (
       .clk         (clk),
       .rst_n       (rst_n),
+      .port_en     (port_en),
       .alloc       (alloc.rob),
       .rdata       (rdata.rob),
       .cpl_match   (cpl[0].rob),
@@ -288,6 +290,10 @@ module atl_rob_formal #(
     if (!started_q) begin
       assume (!rst_n);
     end
+    // port_en is low in reset and may also fall ahead of it, as at the top
+    if (!rst_n) begin
+      assume (!port_en);
+    end
     if (append_valid) begin
       assume (USED_IDS[append_id]);
       if (link_append) begin
@@ -308,6 +314,7 @@ module atl_rob_formal #(
     end
 `ifdef ATL_FORMAL_PROGRESS
     assume (rready && bready);
+    assume (port_en == rst_n);
 `endif
   end
 
@@ -317,9 +324,12 @@ module atl_rob_formal #(
   logic [ID_W+DATA_W+2+ERR_W:0] r_payload_q;
   logic [    ID_W+2+ERR_W-1:0] b_payload_q;
 
+  logic                         port_en_q;
+
   always_ff @(posedge clk) begin
-    r_stall_q <= rst_n && axi.rvalid && !rready;
-    b_stall_q <= rst_n && axi.bvalid && !bready;
+    port_en_q <= port_en;
+    r_stall_q <= rst_n && port_en && axi.rvalid && !rready;
+    b_stall_q <= rst_n && port_en && axi.bvalid && !bready;
     r_payload_q <= {axi.rid, axi.rdata, axi.rresp, axi.ruser, axi.rlast};
     b_payload_q <= {axi.bid, axi.bresp, axi.buser};
   end
@@ -434,13 +444,22 @@ module atl_rob_formal #(
   end
 `endif
 
+`ifndef ATL_FORMAL_GATES
+  // No valid in the cycle after port_en was low, in reset or not
+  always @(posedge clk) begin
+    if (started_q) begin
+      a_port_idle : assert (port_en_q || (!axi.rvalid && !axi.bvalid));
+    end
+  end
+`endif
+
 `ifdef ATL_FORMAL_GATES
   // Clock gate enables
   //
   // The gates pass the clock, so a register behind a gate that is written while its
   // enable is low would go unseen. Each gated group must therefore hold its value in
   // every cycle after one with the enable low.
-  localparam int unsigned NUM_GATES = 11;
+  localparam int unsigned NUM_GATES = 12;
   localparam int unsigned GATE_BITS = 128;
 
   logic [NUM_GATES-1:0]                gate_en;
@@ -469,9 +488,11 @@ module atl_rob_formal #(
     for (int l = 0; l < NUM_LOCAL; l++) begin
       gate_state[3][l*8+:8] = u_rob.local_len_q[l];
     end
-    for (int e = 0; e < 4; e++) begin
+    for (int e = 0; e < 3; e++) begin
       gate_state[4][e*32+:32] = 32'(u_rob.u_rd.u_out.mem[e]);
     end
+    gate_en[11] = u_rob.u_rd.u_r_cg.en;
+    gate_state[11] = GATE_BITS'({u_rob.u_rd.r_info_q, u_rob.u_rd.r_data_q, u_rob.u_rd.r_resp_q});
     gate_en[5] = u_rob.g_list[0].u_list.u_live_cg.en;
     gate_en[6] = u_rob.g_list[1].u_list.u_live_cg.en;
     gate_en[7] = u_rob.g_list[0].u_list.u_ready_cg.en;

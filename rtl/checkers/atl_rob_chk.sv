@@ -20,11 +20,12 @@ module atl_rob_chk #(
     localparam int unsigned NUM_GROUPS = NUM_IDS / GROUP,
     localparam int unsigned LEN_W = atl_pkg::LEN_W,
     localparam int unsigned MAX_BEATS = atl_pkg::MAX_BEATS,
-    parameter int unsigned READ_GAP = 8,
-    parameter int unsigned WRITE_GAP = 6
+    parameter int unsigned READ_GAP = 9,
+    parameter int unsigned WRITE_GAP = 7
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_en,
 
     // AXI R and B
     input logic                      r_valid,
@@ -480,19 +481,22 @@ module atl_rob_chk #(
   a_gap_b :
   assert property (@(posedge clk) disable iff (!rst_n) gap_q[1] <= 8'(WRITE_GAP));
 
-  // AXI handshakes
+  // AXI handshakes. port_en drops the valids without a handshake, because a reset
+  // of the unit follows.
   a_r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) r_valid && !r_ready |=> r_valid && $stable(
-      {r_id, r_data, r_resp, r_user, r_last}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_en && r_valid && !r_ready |=>
+      r_valid && $stable({r_id, r_data, r_resp, r_user, r_last}));
 
   a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) b_valid && !b_ready |=> b_valid && $stable(
-      {b_id, b_resp, b_user}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      port_en && b_valid && !b_ready |=> b_valid && $stable({b_id, b_resp, b_user}));
 
   a_no_valid_in_reset :
   assert property (@(posedge clk) !rst_n |=> !r_valid && !b_valid);
+
+  a_no_valid_port_off :
+  assert property (@(posedge clk) !port_en |=> !r_valid && !b_valid);
 
   // Token life
   a_ready_once :
@@ -574,6 +578,7 @@ bind atl_rob atl_rob_chk #(
 ) u_atl_rob_chk (
     .clk           (clk),
     .rst_n         (rst_n),
+    .port_en       (port_en),
     .r_valid       (r_valid),
     .r_ready       (r_ready),
     .r_id          (r_id),

@@ -150,6 +150,8 @@ module atl_rob #(
   logic [TAG_W-1:0] r_pend_tag_q;
   logic b_pend_q;
   logic [TAG_W-1:0] b_pend_tag_q;
+  logic r_pend_next;
+  logic b_pend_next;
   logic r_ret_valid;
   logic [TAG_W-1:0] r_ret_tag;
   logic b_ret_valid;
@@ -524,6 +526,7 @@ module atl_rob #(
   ) u_rd (
       .clk          (clk),
       .rst_n        (rst_n),
+      .port_en      (port_en),
       .beat_valid   (rdata.valid),
       .beat_tag     (rdata.tag),
       .beat_index   (rdata.beat),
@@ -543,7 +546,7 @@ module atl_rob #(
       .r_user       (r_user),
       .r_last       (r_last),
       .r_ready      (r_ready),
-      .r_hold       (r_pend_q),
+      .r_hold       (r_pend_next),
       .release_rsv  (r_release),
       .done_valid   (r_done_valid),
       .done_token   (r_done_token),
@@ -560,6 +563,7 @@ module atl_rob #(
   ) u_wr (
       .clk         (clk),
       .rst_n       (rst_n),
+      .port_en     (port_en),
       .take        (take[CH_WR]),
       .take_token  (cand_token[CH_WR]),
       .take_id     (cand_id[CH_WR]),
@@ -570,7 +574,7 @@ module atl_rob #(
       .b_resp      (b_resp),
       .b_user      (b_user),
       .b_ready     (b_ready),
-      .b_hold      (b_pend_q),
+      .b_hold      (b_pend_next),
       .done_valid  (b_done_valid),
       .done_token  (b_done_token)
   );
@@ -588,8 +592,10 @@ module atl_rob #(
   assign axi.buser = b_user;
   assign b_ready = axi.bready;
 
-  // Return done, one per cycle. A channel whose return lost the port holds it and
-  // keeps its valid low until it has gone out, so at most one waits per channel.
+  // Return done, one per cycle. A channel whose return lost the port holds it, and
+  // its engine leaves the output register empty for the next cycle, so at most one
+  // waits per channel. The hold must be known in the cycle before, because the
+  // R and B valids come from flops.
   assign r_link = r_done_valid & (r_done_token < TOKEN_W'(NUM_TAGS));
   assign b_link = b_done_valid & (b_done_token < TOKEN_W'(NUM_TAGS));
   assign r_ret_valid = r_pend_q | r_link;
@@ -598,6 +604,8 @@ module atl_rob #(
   assign b_ret_tag = b_pend_q ? b_pend_tag_q : b_done_token[TAG_W-1:0];
   assign grant_r = r_ret_valid & (!b_ret_valid | !turn_b_q);
   assign grant_b = b_ret_valid & !grant_r;
+  assign r_pend_next = r_ret_valid & !grant_r;
+  assign b_pend_next = b_ret_valid & !grant_b;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -607,10 +615,10 @@ module atl_rob #(
       ret_valid_q <= 1'b0;
     end else begin
       if (r_ret_valid) begin
-        r_pend_q <= !grant_r;
+        r_pend_q <= r_pend_next;
       end
       if (b_ret_valid) begin
-        b_pend_q <= !grant_b;
+        b_pend_q <= b_pend_next;
       end
       if (r_ret_valid && b_ret_valid) begin
         turn_b_q <= grant_r;

@@ -1,15 +1,15 @@
 // Read data storage and the R beat pipeline.
 // Each data beat from the matcher takes a slot from the slot free list, goes into
 // the data RAM, and its slot number is recorded per tag and beat. A taken token
-// streams its beats through two stages into a small output queue, and a slot is
-// freed when its beat is accepted on AXI.
+// streams its beats through two stages and a small queue into the R output
+// register, and a slot is freed when its beat is accepted on AXI.
 module atl_rob_rd #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned TOKEN_W = atl_pkg::TOKEN_W,
     parameter int unsigned ID_W = atl_pkg::AXI_ID_W,
     parameter int unsigned DATA_W = atl_pkg::DATA_W,
     parameter int unsigned NUM_SLOTS = atl_pkg::NUM_SLOTS,
-    parameter int unsigned OUT_DEPTH = 4,
+    parameter int unsigned OUT_DEPTH = 3,
     localparam int unsigned TAG_W = $clog2(NUM_TAGS),
     localparam int unsigned SLOT_W = $clog2(NUM_SLOTS),
     localparam int unsigned SLOT_WORD_W = atl_pkg::MAX_BEATS * SLOT_W,
@@ -19,6 +19,7 @@ module atl_rob_rd #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_en,
 
     // Data beats from the matcher
     input logic                      beat_valid,
@@ -101,6 +102,17 @@ module atl_rob_rd #(
   logic [OUT_CNT_W-1:0] out_count;
   beat_info_t out_info;
   logic [DATA_W-1:0] out_data;
+
+  // Output register
+  logic r_valid_q;
+  logic r_full_q;
+  logic r_full_next;
+  logic r_load;
+  logic r_pop;
+  logic r_clk;
+  beat_info_t r_info_q;
+  logic [DATA_W-1:0] r_data_q;
+  logic [1:0] r_resp_q;
   logic accept;
 
   // Slot numbers are handed out from a counter after reset, then from the RAM FIFO
@@ -128,7 +140,7 @@ module atl_rob_rd #(
       .rst_n    (rst_n),
       .in_valid (slot_push),
       .in_ready (),
-      .in_data  (out_info.slot),
+      .in_data  (r_info_q.slot),
       .out_valid(free_out_valid),
       .out_ready(free_pop),
       .out_data (free_out_slot),
@@ -222,8 +234,8 @@ module atl_rob_rd #(
     end
   end
 
-  // Output queue and AXI. Stage 1 emits only against free entries, so in_ready
-  // is not needed.
+  // Output queue. Stage 1 emits only against free entries, so in_ready is not
+  // needed.
   /* verilator lint_off PINCONNECTEMPTY */
   atl_fifo #(
       .DEPTH       (OUT_DEPTH),
@@ -236,23 +248,55 @@ module atl_rob_rd #(
       .in_ready (),
       .in_data  ({s2_q, s2_q.has_data ? ram_data : {DATA_W{1'b0}}}),
       .out_valid(out_valid),
-      .out_ready(accept),
+      .out_ready(r_pop),
       .out_data ({out_info, out_data}),
       .count    (out_count)
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign r_valid = out_valid & !r_hold;
-  assign accept = r_valid & r_ready;
-  assign r_id = out_info.id;
-  assign r_data = out_data;
-  assign r_resp = atl_pkg::axi_resp_of(out_info.code);
-  assign r_user = out_info.code;
-  assign r_last = out_info.last;
+  // Output register. It takes the queue head when empty or when its beat is
+  // accepted, unless r_hold says the return of the beat accepted now must wait.
+  // r_full_q keeps a beat that port_en has hidden, so none is lost.
+  assign accept = r_valid_q & r_ready;
+  assign r_load = !r_full_q | accept;
+  assign r_pop = r_load & out_valid & !r_hold;
+  assign r_full_next = r_load ? r_pop : r_full_q;
 
-  assign slot_push = accept & out_info.has_data;
-  assign release_rsv = accept & out_info.reserved;
-  assign done_valid = accept & out_info.last;
-  assign done_token = out_info.token;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_full_q  <= 1'b0;
+      r_valid_q <= 1'b0;
+    end else begin
+      r_full_q  <= r_full_next;
+      r_valid_q <= port_en & r_full_next;
+    end
+  end
+
+  atl_clock_gate u_r_cg (
+      .clk      (clk),
+      .en       (r_pop),
+      .test_en  (1'b0),
+      .clk_gated(r_clk)
+  );
+
+  always_ff @(posedge r_clk) begin
+    if (r_pop) begin
+      r_info_q <= out_info;
+      r_data_q <= out_data;
+      r_resp_q <= atl_pkg::axi_resp_of(out_info.code);
+    end
+  end
+
+  assign r_valid = r_valid_q;
+  assign r_id = r_info_q.id;
+  assign r_data = r_data_q;
+  assign r_resp = r_resp_q;
+  assign r_user = r_info_q.code;
+  assign r_last = r_info_q.last;
+
+  assign slot_push = accept & r_info_q.has_data;
+  assign release_rsv = accept & r_info_q.reserved;
+  assign done_valid = accept & r_info_q.last;
+  assign done_token = r_info_q.token;
 
 endmodule

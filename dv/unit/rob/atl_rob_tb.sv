@@ -9,6 +9,7 @@ module atl_rob_tb #(
 ) (
     input logic clk,
     input logic rst_n,
+    input logic port_en,
 
     output logic               local_valid,
     output logic [TOKEN_W-1:0] local_token,
@@ -114,6 +115,7 @@ module atl_rob_tb #(
   ) u_dut (
       .clk         (clk),
       .rst_n       (rst_n),
+      .port_en     (port_en),
       .alloc       (alloc.rob),
       .rdata       (rdata_if.rob),
       .cpl_match   (cpl[0].rob),

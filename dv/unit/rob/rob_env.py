@@ -73,6 +73,7 @@ class RobEnv:
         self.cycle = 0
         self.p_rready = 1.0
         self.p_bready = 1.0
+        self.ready_fn = None
         self.match_in_order = False
         self.match_with_last = None
         self.errors = []
@@ -93,19 +94,30 @@ class RobEnv:
     # Setup
     async def start(self):
         cocotb.start_soon(Clock(self.dut.clk, 3, unit="ns").start())
+        self.dut.port_en.value = 0
         self._idle_inputs()
         await self.reset(4)
 
-    async def reset(self, cycles):
+    async def reset(self, cycles, early=0):
+        # port_en falls with the reset or, as at the top, a few cycles ahead of the
+        # unit's copy of it, and rises with it.
+        self.dut.port_en.value = 0
+        for _ in range(early):
+            await self.step()
+            self._check_ports_off()
         self.dut.rst_n.value = 0
         self._idle_inputs()
         self.clear()
-        for i in range(cycles):
+        for _ in range(cycles):
             await FallingEdge(self.dut.clk)
             self.cycle += 1
-            if i > 0 and (int(self.dut.rvalid.value) or int(self.dut.bvalid.value)):
-                self.errors.append(f"valid raised in reset at cycle {self.cycle}")
+            self._check_ports_off()
         self.dut.rst_n.value = 1
+        self.dut.port_en.value = 1
+
+    def _check_ports_off(self):
+        if int(self.dut.rvalid.value) or int(self.dut.bvalid.value):
+            self.errors.append(f"valid high with port_en low at cycle {self.cycle}")
 
     def _idle_inputs(self):
         d = self.dut
@@ -226,8 +238,11 @@ class RobEnv:
             raise ModelError(f"rsv_avail {rsv} above {NUM_SLOTS - m.reserved}")
 
         # AXI R and B, accepted at the coming edge
-        rready = self.rng.random() < self.p_rready
-        bready = self.rng.random() < self.p_bready
+        if self.ready_fn is None:
+            rready = self.rng.random() < self.p_rready
+            bready = self.rng.random() < self.p_bready
+        else:
+            rready, bready = self.ready_fn(self.cycle)
         d.rready.value = int(rready)
         d.bready.value = int(bready)
         if rready and int(d.rvalid.value):
