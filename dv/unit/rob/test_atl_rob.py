@@ -303,6 +303,113 @@ async def test_reset_mid_traffic(dut):
     await env.check_local_pool()
 
 
+class HandshakeMonitor:
+    """A stalled R or B beat must stay shown, unchanged, until it is taken."""
+
+    def __init__(self, env):
+        self.env = env
+        self.dut = env.dut
+        self.r_last_seen = None
+        self.b_last_seen = None
+        self.r_stalls = 0
+        self.b_stalls = 0
+
+    def sample(self):
+        # Runs before the readies of this cycle are driven, so rready and bready
+        # still hold the values seen at the edge just passed.
+        d = self.dut
+        r_payload = None
+        b_payload = None
+        if int(d.rvalid.value):
+            r_payload = (int(d.rid.value), int(d.rdata.value), int(d.rresp.value),
+                         int(d.ruser.value), int(d.rlast.value))
+        if int(d.bvalid.value):
+            b_payload = (int(d.bid.value), int(d.bresp.value), int(d.buser.value))
+        if self.r_last_seen is not None and not int(d.rready.value):
+            self.r_stalls += 1
+            if r_payload != self.r_last_seen:
+                self.env.errors.append(f"R beat changed or dropped while stalled at cycle "
+                                       f"{self.env.cycle}")
+        if self.b_last_seen is not None and not int(d.bready.value):
+            self.b_stalls += 1
+            if b_payload != self.b_last_seen:
+                self.env.errors.append(f"B changed or dropped while stalled at cycle "
+                                       f"{self.env.cycle}")
+        self.r_last_seen = r_payload
+        self.b_last_seen = b_payload
+
+
+def ready_patterns(rng):
+    """Per-cycle R and B readies: random, alternating, long stalls and single gaps."""
+    def pick(cycle):
+        phase = (cycle // 500) % 4
+        if phase == 0:
+            return rng.random() < 0.3, rng.random() < 0.4
+        if phase == 1:
+            return cycle % 2 == 0, cycle % 3 != 0
+        if phase == 2:
+            return (cycle // 17) % 3 == 0, (cycle // 11) % 2 == 0
+        return cycle % 7 != 0, rng.random() < 0.8
+    return pick
+
+
+@cocotb.test()
+async def test_backpressure_output_stage(dut):
+    """Random and patterned R and B ready: every beat and B once, in order, held while stalled."""
+    env = RobEnv(dut, seed=61)
+    await env.start()
+    env.ready_fn = ready_patterns(env.rng)
+    monitor = HandshakeMonitor(env)
+    env.monitors.append(monitor.sample)
+    sent = []
+    while len(sent) < 2500:
+        if len(env.append_q) < 4 and env.rng.random() < 0.9:
+            sent.append(env.submit(env.random_request(list(range(6)), p_write=0.35,
+                                                      max_delay=20)))
+        await env.step()
+    await env.drain()
+    r_beats = sum(req.beats for req in sent if not req.write)
+    writes = sum(1 for req in sent if req.write)
+    dut._log.info("%d R beats and %d B taken, %d R and %d B stalls", len(env.r_accept_cycles),
+                  len(env.b_accept_cycles), monitor.r_stalls, monitor.b_stalls)
+    check(all(req.finish_cycle is not None for req in sent), "a request was never returned")
+    check(len(env.r_accept_cycles) == r_beats, f"{len(env.r_accept_cycles)} R beats taken, "
+          f"{r_beats} sent")
+    check(len(env.b_accept_cycles) == writes, f"{len(env.b_accept_cycles)} B taken, {writes} sent")
+    check(monitor.r_stalls > 100 and monitor.b_stalls > 100, "too few stalls to test the stage")
+
+
+@cocotb.test()
+async def test_port_en_drop(dut):
+    """Valids drop at the edge after port_en falls and stay low through the unit reset."""
+    env = RobEnv(dut, seed=62)
+    await env.start()
+    env.p_rready = 0.3
+    env.p_bready = 0.3
+    shown = 0
+    for length in (1, 2, 5):
+        for early in (1, 2):
+            # Traffic until both channels show a response
+            for _ in range(3000):
+                if len(env.append_q) < 4:
+                    env.submit(env.random_request(list(range(8)), p_write=0.4, max_delay=10))
+                await env.step()
+                if int(dut.rvalid.value) and int(dut.bvalid.value):
+                    shown += 1
+                    break
+            await env.reset(length, early=early)
+            first = env.submit(Request(2, False, 4, False, SRC_MATCH, ERR_NONE, 3))
+            await env.step()
+            check(first.append_cycle == env.cycle, "append refused in the first cycle after reset")
+            check(first.token == 0, f"first tag after reset {first.token}")
+            await env.drain()
+    check(shown == 6, f"R and B were both shown before only {shown} of 6 drops")
+    env.p_rready = 1.0
+    env.p_bready = 1.0
+    await random_traffic(env, 400, list(range(8)))
+    await env.check_local_pool()
+
+
 # Pipeline cases from the protocol models (P3, P4, P5), on both channels. Each
 # sweeps the gap between two requests on one ID so that one gap lines up the
 # coincidence inside the list, and a probe on the list counts that it happened.
