@@ -8,7 +8,7 @@ vcd_sim on
 safety: mode bmc
 safety: depth 11
 progress: mode bmc
-progress: depth 13
+progress: depth 14
 gates: mode prove
 gates: depth 2
 

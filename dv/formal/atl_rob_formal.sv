@@ -400,6 +400,13 @@ module atl_rob_formal #(
                                !u_rob.cand_done[ch];
   end
 
+  // Tokens taken by an engine, against the shadow
+  logic [1:0] taken_not_done;
+
+  for (genvar ch = 0; ch < 2; ch++) begin : g_take
+    assign taken_not_done[ch] = u_rob.take[ch] && !completed_q[u_rob.cand_token[ch]];
+  end
+
   // Properties
 `ifndef ATL_FORMAL_GATES
   always @(posedge clk) begin
@@ -409,6 +416,7 @@ module atl_rob_formal #(
       a_ready_head_done : assert ((u_rob.g_list[0].u_list.ready_q & ~head_completed[0]) == '0 &&
                                   (u_rob.g_list[1].u_list.ready_q & ~head_completed[1]) == '0);
       a_sure_done : assert (sure_not_done == '0);
+      a_take_done : assert (taken_not_done == '0);
 `endif
 
 `ifdef ATL_FORMAL_PROGRESS

@@ -524,6 +524,10 @@ module atl_rob_chk #(
   a_sure_done :
   assert property (@(posedge clk) disable iff (!rst_n) !sure_not_done);
 
+  a_take_done :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (take[0] |-> done_q[cand_token[0]]) and (take[1] |-> done_q[cand_token[1]]));
+
   a_complete_once :
   assert property (@(posedge clk) disable iff (!rst_n) !complete_twice);
 
