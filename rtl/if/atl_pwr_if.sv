@@ -12,7 +12,7 @@ interface atl_pwr_if;
 
   modport ingress(output axi_activity, ingress_busy, input lp_block);
   modport rob(output rob_busy);
-  modport health(output drain_busy);
+  modport health(output drain_busy, input lp_block);
   modport completer(output completer_busy, input lp_block);
   modport link(input axi_activity, ingress_busy, rob_busy, drain_busy, completer_busy, output lp_block);
 endinterface
