@@ -128,7 +128,7 @@ The sweep also runs destination walks. Up to four destinations join a pass at wo
 Destination health
 ------------------
 
-Each destination has a state and a 4-bit strike counter in flops, so strikes and clears never compete for a RAM port. A successful timeout adds a strike and a claimed response clears the destination's strikes. Entering FAILED starts an abort walk, writes one log record and raises the interrupt. A drain sends a marker through the request queue behind every earlier request. Its answer starts a release walk, and the destination stays DRAINING until that walk has finished, so no new request to it can be released by the old walk. An answer that no drain slot takes (wrong marker, source or session, or a drain that is no longer waiting) gives a drop pulse on a port of its own one cycle later, which the register block counts in ``CNT_DRAIN_DROPPED``.
+Each destination has a state and a 4-bit strike counter in flops, so strikes and clears never compete for a RAM port. A successful timeout adds a strike and a claimed response clears the destination's strikes. Entering FAILED starts an abort walk, writes one log record and raises the interrupt. A drain sends a marker through the request queue behind every earlier request. The drain's timer stands still while the low-power control holds back sending (from the rise of ``lp_req`` until ``lp_ack`` has fallen again), because the marker cannot leave before then and a slow wake-up would otherwise time the drain out. We chose this over starting the timer when the marker leaves on the link, which would need a report back from the TX stage. The drain's answer starts a release walk, and the destination stays DRAINING until that walk has finished, so no new request to it can be released by the old walk. An answer that no drain slot takes (wrong marker, source or session, or a drain that is no longer waiting) gives a drop pulse on a port of its own one cycle later, which the register block counts in ``CNT_DRAIN_DROPPED``.
 
 Completer
 ---------

@@ -392,7 +392,7 @@ Each destination node is HEALTHY, SUSPECT, FAILED or DRAINING and has a 4-bit st
 
 When a destination becomes FAILED, every request it holds completes on AXI: pending requests with NOT_SENT and outstanding ones with DEST_ABORT_READ or DEST_ABORT_WRITE_UNKNOWN (then quarantined). With 512 64 B requests outstanding to it, all complete within 1,500 cycles. New requests to a FAILED or DRAINING destination complete at once with DEST_FAILED. One error log record is written per failure, not one per aborted request.
 
-Software starts a drain on a FAILED destination once its abort walk has finished (the status register shows it). The destination becomes DRAINING and a drain marker is sent behind every earlier request. Up to four drains can be in flight. The drain answer, which the completer sends only after every earlier request from this source has been answered, releases the destination's quarantined tags, and the destination returns to HEALTHY with no strikes once they are all released. A drain that gets no answer within DRAIN_TIMEOUT ticks returns the destination to FAILED, is logged and raises an interrupt. Late responses that arrive while a destination is DRAINING release their own tags as usual. A drain answer is accepted only from the drained destination, with the marker number of a drain in flight and the current session. Any other drain answer, for example one that arrives after its drain timed out, is dropped and counted in CNT_DRAIN_DROPPED.
+Software starts a drain on a FAILED destination once its abort walk has finished (the status register shows it). The destination becomes DRAINING and a drain marker is sent behind every earlier request. Up to four drains can be in flight. The drain answer, which the completer sends only after every earlier request from this source has been answered, releases the destination's quarantined tags, and the destination returns to HEALTHY with no strikes once they are all released. A drain that gets no answer within DRAIN_TIMEOUT ticks, not counting the ticks from the rise of ``lp_req`` until ``lp_ack`` has fallen again, returns the destination to FAILED, is logged and raises an interrupt. Late responses that arrive while a destination is DRAINING release their own tags as usual. A drain answer is accepted only from the drained destination, with the marker number of a drain in flight and the current session. Any other drain answer, for example one that arrives after its drain timed out, is dropped and counted in CNT_DRAIN_DROPPED.
 
 Completer
 ---------

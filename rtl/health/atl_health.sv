@@ -429,6 +429,8 @@ module atl_health #(
       end
     end
 
+    // The timer stands still while lp_block is high. A marker cannot leave
+    // before the link is up again, and a slow wake-up must not time it out.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         drain_dest[s]  <= '0;
@@ -436,7 +438,7 @@ module atl_health #(
       end else if (start_here) begin
         drain_dest[s]  <= hcmd.cmd_dest;
         drain_ticks[s] <= '0;
-      end else if (timing && timebase.tick && !expire_here) begin
+      end else if (timing && timebase.tick && !pwr.lp_block && !expire_here) begin
         drain_ticks[s] <= drain_ticks[s] + 1'b1;
       end
     end

@@ -11,6 +11,7 @@ module atl_health_tb #(
     input  logic                           session_valid,
     input  logic [ atl_pkg::SESSION_W-1:0] session,
     input  logic                           tick,
+    input  logic                           lp_block,
     input  logic [                    1:0] strike_valid,
     input  logic [             DEST_W-1:0] strike_dest0,
     input  logic [             DEST_W-1:0] strike_dest1,
@@ -133,6 +134,7 @@ module atl_health_tb #(
                           (log.rec.addr == '0);
 
   assign drain_busy = pwr.drain_busy;
+  assign pwr.lp_block = lp_block;
 
   // Unit's own events, and a check that it drives no other field
   always_comb begin

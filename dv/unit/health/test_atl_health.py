@@ -106,6 +106,7 @@ class Bench:
         self.inputs = {}
         self.tick_period = 4
         self.marker_ready = 1
+        self.lp_block = 0
 
     async def start(self, clock=True):
         dut = self.dut
@@ -117,7 +118,7 @@ class Bench:
         dut.drain_timeout_ticks.value = self.timeout_ticks
         dut.session_valid.value = 1
         dut.session.value = 6
-        for name in ("tick", "strike_valid", "strike_dest0", "strike_dest1", "clear_valid",
+        for name in ("tick", "lp_block", "strike_valid", "strike_dest0", "strike_dest1", "clear_valid",
                      "clear_dest", "cmd_valid", "cmd_kind", "cmd_dest", "rd_dest",
                      "lookup_dest0", "lookup_dest1", "lookup_dest2",
                      "walk_done_valid", "walk_done_dest", "walk_done_kind", "marker_ready",
@@ -135,7 +136,7 @@ class Bench:
         await FallingEdge(dut.clk)
         values = dict(tick=int(self.cycle % self.tick_period == 0), strike_valid=0, clear_valid=0,
                       cmd_valid=0, walk_done_valid=0, answer_valid=0,
-                      marker_ready=self.marker_ready)
+                      marker_ready=self.marker_ready, lp_block=self.lp_block)
         if self.walk_done_queue and self.walk_done_queue[0][0] <= self.cycle:
             _, dest, kind = self.walk_done_queue.pop(0)
             values.update(walk_done_valid=1, walk_done_dest=dest, walk_done_kind=kind)
@@ -437,6 +438,55 @@ async def test_drain_timeout(dut):
     # The drain can be started again
     assert await bench.command(START_DRAIN, dest)
     await expect(bench, dest, DRAINING)
+
+
+@cocotb.test()
+async def test_drain_low_power(dut):
+    """A drain started in low power times only once the link is up again, so a wake-up
+    longer than the drain timeout still lets the answer in."""
+    ticks = 20
+    bench = Bench(dut, timeout_ticks=ticks)
+    await bench.start()
+    bench.tick_period = 3
+    limit = ticks * bench.tick_period
+    answered, silent = 260, 261
+    await fail_and_walk(bench, answered)
+    await fail_and_walk(bench, silent)
+
+    # Marker taken by ingress but held back for three drain timeouts
+    bench.lp_block = 1
+    assert await bench.command(START_DRAIN, answered)
+    await bench.run(3 * limit)
+    assert bench.events["drain_timeout"] == 0
+    assert [marker[1:] for marker in bench.markers] == [(answered, 0)]
+    assert (await bench.read(answered))[0] == DRAINING
+
+    # Link up, the answer comes a few ticks before the timeout
+    bench.lp_block = 0
+    await bench.run(limit - 4 * bench.tick_period)
+    bench.drive(answer_valid=1, answer_src=answered, answer_num=0, answer_session=6)
+    await bench.run(4)
+    assert bench.walk_requests[-1][1:] == (answered, WALK_RELEASE)
+    bench.walk_done_queue.append((bench.cycle, answered, WALK_RELEASE))
+    await bench.run(4)
+    assert await bench.read(answered) == (HEALTHY, 0, 0)
+    assert bench.events["drain_done"] == 1 and bench.events["drain_timeout"] == 0
+    assert not bench.drops
+
+    # An unanswered drain times out a full timeout after the link is up, not before
+    bench.lp_block = 1
+    bench.marker_ready = 0
+    assert await bench.command(START_DRAIN, silent)
+    await bench.run(2 * limit)
+    bench.lp_block = 0
+    bench.marker_ready = 1
+    link_up = bench.cycle
+    await bench.run(limit + 20)
+    assert [marker[1:] for marker in bench.markers] == [(answered, 0), (silent, 0)]
+    assert bench.events["drain_timeout"] == 1
+    elapsed = bench.event_cycles["drain_timeout"][0] - link_up
+    assert limit - 4 <= elapsed <= limit + bench.tick_period + 6, f"timed out after {elapsed}"
+    assert await bench.read(silent) == (FAILED, 0, 0)
 
 
 @cocotb.test()
