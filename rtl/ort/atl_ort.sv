@@ -45,12 +45,12 @@ module atl_ort #(
   function automatic atl_pkg::err_code_e abort_code(
       input atl_pkg::link_state_e state, input atl_pkg::abort_kind_e kind, input logic write);
     if (state == atl_pkg::LINK_PENDING) begin
-      return atl_pkg::ERR_NOT_SENT;
+      abort_code = atl_pkg::ERR_NOT_SENT;
+    end else if (kind == atl_pkg::ABORT_TIMEOUT) begin
+      abort_code = write ? atl_pkg::ERR_WRITE_UNKNOWN : atl_pkg::ERR_READ_TIMEOUT;
+    end else begin
+      abort_code = write ? atl_pkg::ERR_DEST_ABORT_WRITE_UNKNOWN : atl_pkg::ERR_DEST_ABORT_READ;
     end
-    if (kind == atl_pkg::ABORT_TIMEOUT) begin
-      return write ? atl_pkg::ERR_WRITE_UNKNOWN : atl_pkg::ERR_READ_TIMEOUT;
-    end
-    return write ? atl_pkg::ERR_DEST_ABORT_WRITE_UNKNOWN : atl_pkg::ERR_DEST_ABORT_READ;
   endfunction
 
   // Tag state
