@@ -14,6 +14,8 @@ const
   FIX_NEXT_FORWARD: true;
   FIX_APPEND_POP: true;
   FIX_WALK_OWNS_HEAD: true;
+  FIX_WRITE_FORWARD: true;
+  FIX_WRITE_MERGE: true;
 
 type
   Tag: 0..TAGS-1;
@@ -22,7 +24,9 @@ type
   Kind: enum { READ, WRITE };
   Link: enum { FREE, PENDING, OUTSTANDING, QUARANTINED, ABORTED_UNSENT };
   Health: enum { HEALTHY, FAILED, DRAINING };
-  Walk: enum { NO_WALK, ABORT_WAIT, ABORT_RUN, RELEASE_WAIT, RELEASE_RUN };
+  WalkKind: enum { ABORT_WALK, RELEASE_WALK };
+  WalkPhase: enum { WALK_FREE, WALK_WAIT, WALK_PASS, WALK_END };
+  LaneKind: enum { LANE_TIMEOUT, LANE_DEST, LANE_RELEASE };
   Arrival: enum { NO_ARRIVAL, ARRIVE_READ, ARRIVE_WRITE };
 
   -- A response input of TAGS means none. An event below TAGS makes that
@@ -51,22 +55,34 @@ var
   match_valid: boolean;
   match_tag: Tag;
 
-  -- timeout engine
-  timer_old: array [Tag] of boolean;
-  timer_kind: array [Tag] of Kind;
+  -- timeout engine: write register, timer RAM, read, judge and mark stages,
+  -- maps and lanes. A timer word holds one entry here, and an entry is only
+  -- due or not, with a ghost copy of the request's own state beside it.
+  write_valid: boolean;
+  write_tag: Tag;
+  timer_due: array [Tag] of boolean;
+  due: array [Tag] of boolean;
   sweep_position: Tag;
-  sweep_valid: boolean;
-  sweep_tag: Tag;
-  sweep_old: boolean;
-  sweep_kind: Kind;
-  sweep_walk: Walk;
-  expired: array [Kind] of array [Tag] of boolean;
+  timer_read_valid: boolean;
+  timer_read_tag: Tag;
+  timer_read_due: boolean;
+  forward_hit: boolean;
+  mark_valid: boolean;
+  mark_tag: Tag;
+  mark_due: boolean;
+  mark_walk: boolean;
+  expired: array [Tag] of boolean;
+  walk_map: array [Tag] of boolean;
   lane_valid: array [Kind] of boolean;
   lane_tag: array [Kind] of Tag;
+  lane_kind: array [Kind] of LaneKind;
 
-  -- health manager
+  -- one walk slot and the health manager
+  walk_phase: WalkPhase;
+  walk_kind: WalkKind;
+  walk_done: boolean;
+  walk_done_kind: WalkKind;
   health: Health;
-  walk: Walk;
 
   -- atl_rob, one ID, channel R for reads and B for writes
   done: array [Token] of boolean;
@@ -112,15 +128,39 @@ begin
   return local_kind;
 end;
 
-function AnyExpired(): boolean;
+function WalkAbortBit(t: Tag): boolean;
 begin
-  return exists k: Kind do exists t: Tag do expired[k][t] end end;
+  if !walk_map[t] then return false; end;
+  return walk_kind = ABORT_WALK;
+end;
+
+function WalkReleaseBit(t: Tag): boolean;
+begin
+  if !walk_map[t] then return false; end;
+  return walk_kind = RELEASE_WALK;
+end;
+
+-- offered to a lane only while still in the marked state
+function Candidate(t: Tag): boolean;
+begin
+  return ((expired[t] | WalkAbortBit(t)) & Live(t))
+         | (WalkReleaseBit(t) & link[t] = QUARANTINED);
+end;
+
+function AnyCandidate(): boolean;
+begin
+  return exists t: Tag do Candidate(t) end;
+end;
+
+function WalkKeep(t: Tag): boolean;
+begin
+  if walk_kind = RELEASE_WALK then return link[t] = QUARANTINED; end;
+  return Live(t);
 end;
 
 function CanDrain(): boolean;
 begin
-  return health = FAILED & walk = NO_WALK
-         & (!sweep_valid | sweep_walk = NO_WALK)
+  return health = FAILED & walk_phase = WALK_FREE & !walk_done
          & forall t: Tag do !remote_valid[t] end;
 end;
 
@@ -142,23 +182,33 @@ begin
     release_pending[t] := false;
     remote_valid[t] := false;
     undefine remote_gen[t];
-    timer_old[t] := false;
-    undefine timer_kind[t];
-    for k: Kind do expired[k][t] := false; end;
+    -- the timer RAM is not reset, and an unknown entry may look due
+    timer_due[t] := true;
+    due[t] := false;
+    expired[t] := false;
+    walk_map[t] := false;
   end;
   free_count := TAGS;
   tx_count := 0;
   undefine tx_queue;
   match_valid := false;
   undefine match_tag;
+  write_valid := false;
+  undefine write_tag;
   sweep_position := 0;
-  sweep_valid := false;
-  undefine sweep_tag;
-  undefine sweep_old;
-  undefine sweep_kind;
-  undefine sweep_walk;
+  timer_read_valid := false;
+  undefine timer_read_tag;
+  undefine timer_read_due;
+  undefine forward_hit;
+  mark_valid := false;
+  undefine mark_tag;
+  undefine mark_due;
+  undefine mark_walk;
+  walk_phase := WALK_FREE;
+  undefine walk_kind;
+  walk_done := false;
+  undefine walk_done_kind;
   health := HEALTHY;
-  walk := NO_WALK;
   for x: Token do
     done[x] := false;
     undefine aborted[x];
@@ -169,6 +219,7 @@ begin
   for k: Kind do
     lane_valid[k] := false;
     undefine lane_tag[k];
+    undefine lane_kind[k];
     head_valid[k] := false;
     undefine head[k];
     undefine tail[k];
@@ -192,12 +243,12 @@ rule "cycle"
   CanArrive(arrive)
   & (WRITES | arrive != ARRIVE_WRITE)
   & (response = TAGS | remote_valid[response])
-  & (event >= TAGS | Live(event))
+  & (event >= TAGS | Live(event) & !due[event] & !(write_valid & write_tag = event))
   & (event != TAGS+1 | health = HEALTHY)
   & (event != TAGS+2 | CanDrain())
   & (!credit | tx_count > 0 & link[tx_queue[0]] = PENDING)
   & (!ready | engine_valid[READ] | engine_valid[WRITE])
-  & (!lanes_go | AnyExpired())
+  & (!lanes_go | AnyCandidate())
 ==>
 var
   -- events seen by atl_ort this cycle
@@ -210,14 +261,28 @@ var
   grant: array [Tag] of boolean;
   discard: array [Tag] of boolean;
   lane_abort: array [Tag] of boolean;
+  abort_kind: array [Tag] of LaneKind;
   drain_release: array [Tag] of boolean;
   return_done: array [Tag] of boolean;
   new_link: Link;
   new_busy: boolean;
   write_done: array [Token] of boolean;
   abort_done: array [Token] of boolean;
-  mark: array [Kind] of array [Tag] of boolean;
-  clear_mark: array [Tag] of boolean;
+  -- timeout engine
+  lane_out: array [Kind] of boolean;
+  out_tag: array [Kind] of Tag;
+  out_kind: array [Kind] of LaneKind;
+  emit_clear: array [Tag] of boolean;
+  offered: boolean;
+  set_due: boolean;
+  set_walk: boolean;
+  walk_finished: boolean;
+  pass_start: boolean;
+  pass_end: boolean;
+  sweeping: boolean;
+  sweep_run: boolean;
+  entry_due: boolean;
+  drained: boolean;
   h: Tag;
 
   -- engines and lists
@@ -234,8 +299,6 @@ var
   start_valid: array [Kind] of boolean;
   start_token: array [Kind] of Token;
   ret_token: array [Kind] of Token;
-  old_link: array [Tag] of Link;
-  pick: array [Kind] of boolean;
   x: Token;
   push: boolean;
   released: boolean;
@@ -253,7 +316,6 @@ begin
   end;
 
   for t: Tag do
-    old_link[t] := link[t];
     claim[t] := false;
     late[t] := false;
     grant[t] := false;
@@ -261,8 +323,6 @@ begin
     lane_abort[t] := false;
     drain_release[t] := false;
     return_done[t] := false;
-    clear_mark[t] := false;
-    for kk: Kind do mark[kk][t] := false; end;
   end;
   for y: Token do
     write_done[y] := false;
@@ -313,6 +373,135 @@ begin
     end;
   end;
 
+  -- timeout engine, all from the registers at the start of the cycle.
+  -- The lane registers are checked against the tag state before atl_ort.
+  for kk: Kind do
+    lane_out[kk] := false;
+    if lane_valid[kk] then
+      out_tag[kk] := lane_tag[kk];
+      out_kind[kk] := lane_kind[kk];
+      if lane_kind[kk] = LANE_RELEASE then
+        lane_out[kk] := link[lane_tag[kk]] = QUARANTINED;
+      else
+        lane_out[kk] := Live(lane_tag[kk]);
+      end;
+    end;
+  end;
+
+  -- offers from the maps into the lane registers
+  for t: Tag do emit_clear[t] := false; end;
+  for kk: Kind do
+    offered := false;
+    if lanes_go then
+      for t: Tag do
+        if !offered & Candidate(t) then
+          if kind[t] = kk then
+            offered := true;
+            emit_clear[t] := true;
+            lane_tag[kk] := t;
+            if WalkAbortBit(t) then
+              lane_kind[kk] := LANE_DEST;
+            elsif WalkReleaseBit(t) then
+              lane_kind[kk] := LANE_RELEASE;
+            else
+              lane_kind[kk] := LANE_TIMEOUT;
+            end;
+          end;
+        end;
+      end;
+    end;
+    lane_valid[kk] := offered;
+    if !offered then
+      undefine lane_tag[kk];
+      undefine lane_kind[kk];
+    end;
+  end;
+
+  -- walk end, on the maps and mark stage before this cycle's update
+  walk_finished := false;
+  if walk_phase = WALK_END & !(exists t: Tag do walk_map[t] end) then
+    walk_finished := true;
+    if mark_valid then
+      if mark_walk then walk_finished := false; end;
+    end;
+  end;
+
+  -- mark stage into the maps, kept only while the tag is in its marked state
+  for t: Tag do
+    set_due := false;
+    set_walk := false;
+    if mark_valid then
+      if mark_tag = t then
+        set_due := mark_due;
+        set_walk := mark_walk;
+      end;
+    end;
+    expired[t] := (expired[t] | set_due) & (Live(t) | !FIX_CLEAR_MARK) & !emit_clear[t];
+    if walk_map[t] | set_walk then
+      walk_map[t] := (WalkKeep(t) | !FIX_CLEAR_MARK) & !emit_clear[t];
+    end;
+  end;
+
+  -- judge stage: the word read last cycle, with the write register's
+  -- entry forwarded or merged, masked by the tag state of this cycle
+  pass_start := false;
+  pass_end := false;
+  sweeping := false;
+  if timer_read_valid then
+    pass_start := timer_read_tag = 0;
+    pass_end := timer_read_tag = TAGS-1;
+    sweeping := walk_phase = WALK_PASS | walk_phase = WALK_WAIT & pass_start;
+    entry_due := timer_read_due;
+    if FIX_WRITE_FORWARD & forward_hit then entry_due := false; end;
+    if FIX_WRITE_MERGE & write_valid then
+      if write_tag = timer_read_tag then entry_due := false; end;
+    end;
+    mark_valid := true;
+    mark_tag := timer_read_tag;
+    mark_due := entry_due & Live(timer_read_tag);
+    mark_walk := false;
+    if sweeping then mark_walk := WalkKeep(timer_read_tag); end;
+  else
+    mark_valid := false;
+    undefine mark_tag;
+    undefine mark_due;
+    undefine mark_walk;
+  end;
+
+  -- read stage: the RAM returns old data on a same-cycle write
+  sweep_run := (exists t: Tag do Live(t) end)
+               | walk_phase = WALK_WAIT | walk_phase = WALK_PASS;
+  if sweep_run then
+    timer_read_valid := true;
+    timer_read_tag := sweep_position;
+    timer_read_due := timer_due[sweep_position];
+    forward_hit := false;
+    if write_valid then forward_hit := write_tag = sweep_position; end;
+    sweep_position := (sweep_position + 1) % TAGS;
+  else
+    timer_read_valid := false;
+    undefine timer_read_tag;
+    undefine timer_read_due;
+    undefine forward_hit;
+  end;
+
+  -- timer RAM write from the write register
+  if write_valid then timer_due[write_tag] := false; end;
+
+  -- walk slot, and the done pulse to the health manager a cycle later
+  drained := false;
+  if walk_done then drained := walk_done_kind = RELEASE_WALK; end;
+  walk_done := walk_finished;
+  if walk_finished then walk_done_kind := walk_kind; else undefine walk_done_kind; end;
+  if walk_phase = WALK_WAIT then
+    if pass_start then walk_phase := WALK_PASS; end;
+  elsif walk_phase = WALK_PASS then
+    if pass_end then walk_phase := WALK_END; end;
+  elsif walk_finished then
+    walk_phase := WALK_FREE;
+    undefine walk_kind;
+  end;
+
   -- matcher verdict
   if response < TAGS then
     if link[response] = OUTSTANDING & gen[response] = remote_gen[response] then
@@ -322,12 +511,16 @@ begin
     end;
   end;
 
-  -- abort lanes, release walk
+  -- abort and release events from the lanes
   for kk: Kind do
-    if lane_valid[kk] then lane_abort[lane_tag[kk]] := true; end;
-  end;
-  if sweep_valid & sweep_walk = RELEASE_RUN then
-    if link[sweep_tag] = QUARANTINED then drain_release[sweep_tag] := true; end;
+    if lane_out[kk] then
+      if out_kind[kk] = LANE_RELEASE then
+        drain_release[out_tag[kk]] := true;
+      else
+        lane_abort[out_tag[kk]] := true;
+        abort_kind[out_tag[kk]] := out_kind[kk];
+      end;
+    end;
   end;
 
   -- check and set, judged against this cycle's state
@@ -337,7 +530,8 @@ begin
     if claim[t] | late[t] | drain_release[t] then
       new_link := FREE;
     elsif lane_abort[t] & Live(t) then
-      assert timer_old[t] | health != HEALTHY "abort of a request that was never due";
+      assert (abort_kind[t] = LANE_TIMEOUT) ? due[t] : health = FAILED
+             "abort of a request that was never due";
       if grant[t] | link[t] = OUTSTANDING then
         new_link := QUARANTINED;
       elsif discard[t] then
@@ -356,10 +550,6 @@ begin
     end;
     if return_done[t] then new_busy := false; end;
 
-    if FIX_CLEAR_MARK & (Live(t) & !(new_link = PENDING | new_link = OUTSTANDING)) then
-      clear_mark[t] := true;
-    end;
-
     released := new_link = FREE & !new_busy & !Idle(t);
     if released then
       assert !release_pending[t] & !InFreeList(t) "tag released twice";
@@ -369,10 +559,11 @@ begin
     link[t] := new_link;
     busy[t] := new_busy;
 
-    -- an entry that is not live is never judged, so its contents are dropped
+    -- The entry of a tag that is not live stays in the RAM. Its 6-bit age
+    -- wraps, so it looks due for half of every 64 epochs, and we take it as due.
     if !Live(t) then
-      timer_old[t] := false;
-      undefine timer_kind[t];
+      timer_due[t] := true;
+      due[t] := false;
     end;
   end;
 
@@ -428,6 +619,10 @@ begin
     append_valid[kk] := false;
     undefine append_token[kk];
   end;
+  -- timer write register, written to the RAM in the next cycle
+  write_valid := allocate;
+  if allocate then write_tag := alloc_tag; else undefine write_tag; end;
+
   if allocate then
     for i: 0..TAGS-2 do
       if i + 1 < free_count then free_list[i] := free_list[i+1]; end;
@@ -438,8 +633,7 @@ begin
     busy[alloc_tag] := true;
     gen[alloc_tag] := (gen[alloc_tag] + 1) % GENS;
     kind[alloc_tag] := alloc_kind;
-    timer_old[alloc_tag] := false;
-    timer_kind[alloc_tag] := alloc_kind;
+    due[alloc_tag] := false;
     tx_queue[tx_count] := alloc_tag;
     tx_count := tx_count + 1;
     append_valid[alloc_kind] := true;
@@ -604,66 +798,19 @@ begin
     end;
   end;
 
-  -- sweep stage 2: judge the entry read last cycle
-  if sweep_valid then
-    if (old_link[sweep_tag] = PENDING | old_link[sweep_tag] = OUTSTANDING)
-       & (sweep_old | sweep_walk = ABORT_RUN) then
-      mark[sweep_kind][sweep_tag] := true;
-    end;
-    if sweep_walk = RELEASE_RUN & sweep_tag = TAGS-1 then
-      health := HEALTHY;
-    end;
-  end;
-
-  -- expired map and emission lanes
-  for kk: Kind do
-    pick[kk] := false;
-    lane_valid[kk] := false;
-    undefine lane_tag[kk];
-    if lanes_go then
-      for t: Tag do
-        if !pick[kk] & expired[kk][t] then
-          pick[kk] := true;
-          lane_valid[kk] := true;
-          lane_tag[kk] := t;
-          expired[kk][t] := false;
-        end;
-      end;
-    end;
-    for t: Tag do
-      if mark[kk][t] then expired[kk][t] := true; end;
-      if clear_mark[t] then expired[kk][t] := false; end;
-    end;
-  end;
-
-  -- sweep stage 1: walks join at word 0 and leave at the end of the pass
-  if sweep_position = 0 then
-    if walk = ABORT_WAIT then walk := ABORT_RUN; end;
-    if walk = RELEASE_WAIT then walk := RELEASE_RUN; end;
-  end;
-  sweep_valid := true;
-  sweep_tag := sweep_position;
-  sweep_old := Live(sweep_position) & timer_old[sweep_position];
-  if Live(sweep_position) then
-    sweep_kind := timer_kind[sweep_position];
-  else
-    undefine sweep_kind;
-  end;
-  sweep_walk := walk;
-  if sweep_position = TAGS-1 & (walk = ABORT_RUN | walk = RELEASE_RUN) then
-    walk := NO_WALK;
-  end;
-  sweep_position := (sweep_position + 1) % TAGS;
-
   -- time and health events
+  if drained then health := HEALTHY; end;
   if event < TAGS then
-    timer_old[event] := true;
+    timer_due[event] := true;
+    due[event] := true;
   elsif event = TAGS+1 then
     health := FAILED;
-    walk := ABORT_WAIT;
+    walk_phase := WALK_WAIT;
+    walk_kind := ABORT_WALK;
   elsif event = TAGS+2 then
     health := DRAINING;
-    walk := RELEASE_WAIT;
+    walk_phase := WALK_WAIT;
+    walk_kind := RELEASE_WALK;
   end;
 end;
 end;

@@ -76,7 +76,7 @@ run messages atl_messages pass
 run messages_two_ids atl_messages pass IDS=2 REQS=3
 run messages_sessions atl_messages pass REQS=3 RESETS=2 DUPS=0 DROPS=0 DRAINS=1
 run pipeline atl_pipeline pass
-run pipeline_writes atl_pipeline pass WRITES=true bound=14
+run pipeline_writes atl_pipeline pass WRITES=true bound=22
 
 # each rule as first planned must be caught
 run messages_tx_discard atl_messages "an open tag token has an owner" FIX_TX_ABORT=false
@@ -90,6 +90,8 @@ run pipeline_stale_mark atl_pipeline "abort of a request that was never due" FIX
 run pipeline_next_forward atl_pipeline "next pointer read before it was written" FIX_NEXT_FORWARD=false
 run pipeline_append_pop atl_pipeline "list head follows allocation order" FIX_APPEND_POP=false
 run pipeline_walk_owns_head atl_pipeline "walked token already owned" FIX_WALK_OWNS_HEAD=false
+run pipeline_write_forward atl_pipeline "abort of a request that was never due" FIX_WRITE_FORWARD=false
+run pipeline_write_merge atl_pipeline "abort of a request that was never due" FIX_WRITE_MERGE=false
 
 if [ "$failures" -ne 0 ]; then
   echo "$failures model run(s) failed"
