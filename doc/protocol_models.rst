@@ -3,7 +3,7 @@ Protocol models
 
 The tag lifecycle is the part of Ashtabula-TL where a slip corrupts data or hangs an AXI ID, so we model-checked it in Murphi before writing atl_ort and atl_rob. There are two models in ``dv/murphi``. The message model follows requests, responses, drain markers and their answers between the requester and one remote node, with every step atomic. The pipeline model follows atl_ort and atl_rob cycle by cycle, with the registers and RAM latencies of the architecture description, so that it catches the races that only exist because a stage reads state that another stage writes later. Both are checked with rumur, and ``make model`` runs them outside CI.
 
-Each model has a few ``FIX_`` constants. Each one selects a rule that the models showed to be wrong as first planned. With every flag true the model passes. ``make model`` also builds one copy per flag with that flag false and requires the checker to find the counterexample, so every check below is known to be able to fail.
+Each model has a few ``FIX_`` constants. Each one selects a rule that the models showed to be wrong as first planned, or a bypass that the RTL needs. With every flag true the model passes. ``make model`` also builds one copy per flag with that flag false and requires the checker to find the counterexample, so every check below is known to be able to fail.
 
 Message model
 -------------
@@ -27,16 +27,22 @@ Pipeline model
 
 One rule is one clock cycle. Its inputs are an AXI request at the allocation stage, a response at the matcher, an environment event (an entry becoming due, a destination failure, or a drain answer), TX credit, R ready and whether the abort lanes are free this cycle. The lanes may idle because, in the full design, other tags' bits can sit ahead in the expired map.
 
-In one cycle atl_ort judges every event against its registered state: allocation, the sent grant, response claim, late release, the aborts from the read and write lanes, drain release, TX discard and return done, with the priorities of the architecture description. The matcher holds the response data one stage, so a claim writes done one cycle later. Aborts and local completions write done in their own cycle. The sweep reads one timer entry per cycle and judges it the next cycle against the tag state of that cycle, with the allocation write forwarded. Due entries and walk hits set the expired map, and each lane takes one bit per cycle into its own register for atl_ort. A tag that becomes idle goes into the release queue, which writes one tag per cycle into the free list.
+In one cycle atl_ort judges every event against its registered state: allocation, the sent grant, response claim, late release, the aborts and drain releases from the read and write lanes, TX discard and return done, with the priorities of the architecture description. The matcher holds the response data one stage, so a claim writes done one cycle later. Aborts and local completions write done in their own cycle. A tag that becomes idle goes into the release queue, which writes one tag per cycle into the free list.
+
+The timeout engine follows atl_timeout stage by stage. Allocation fills the write register, and the timer RAM is written from it in the next cycle. The sweep reads one entry per cycle while a tag is live or a walk is waiting or in its pass, and the RAM returns the old entry if that entry is written in the read cycle. The next cycle judges the entry against the tag state of that cycle. An entry written in the read cycle comes from a forward register instead, and one allocated in the read cycle is merged from the write register. The result goes into the mark register, and a cycle later into the expired map or the walk map, which keep only tags that are still live (quarantined, for a release walk). Each lane offers one map bit of its kind per cycle into its lane register, and the event reaches atl_ort only if its tag is still in the marked state. A walk joins the pass at entry 0, leaves it after the last entry, and is done once its map is empty and the mark register holds none of its marks. The done pulse reaches the health manager a cycle later.
+
+A timer entry is either due or not, and the environment makes the entry of a live request due at any time after it is written. The RAM keeps the entry of a tag that is no longer live, and we take that entry as due, because its 6-bit age wraps and it looks due for half of every 64 epochs. A new request is therefore always judged against a due entry unless the write register's bypasses hide it.
 
 Each channel has the ID's head and tail pointers, the next-pointer RAM (one read and one write port, the read registered and returning old data on a same-cycle write), the done and error flops, a ready queue and a priority ready queue, and the return engine. The engine walks the list: on the accepted beat of its token, the next-pointer RAM output becomes the head and the engine's next token, and done is checked on that registered token in the next cycle. Done-while-head and head-while-done are evaluated in one place with the cycle's done writes forwarded.
 
-The checks are: no token is completed twice, no token is pushed twice or both pushed and walked, returns follow allocation order per channel, the engine only returns the head of its list, every busy token that is not done has a live tag or a claim in the matcher stage, every done head is owned by a ready queue or the engine, a timeout abort that succeeds hits an entry that is due (or a failed destination), and no tag is sent again while a response of its previous request is still with the remote node.
+The checks are: no token is completed twice, no token is pushed twice or both pushed and walked, returns follow allocation order per channel, the engine only returns the head of its list, every busy token that is not done has a live tag or a claim in the matcher stage, every done head is owned by a ready queue or the engine, a timeout abort that succeeds hits a request whose own entry is due and a walk abort one whose destination has failed, and no tag is sent again while a response of its previous request is still with the remote node.
+
+``FIX_WRITE_FORWARD`` and ``FIX_WRITE_MERGE`` each take out one of the two bypasses around the write register. Without either one, the checker finds a new request aborted because its tag's previous entry was judged in its place. The timeout unit test ``test_allocation_around_read`` covers both cycles in simulation. ``FIX_CLEAR_MARK`` takes out the live filter of the two maps, which is how the RTL makes the clear of case P2 win over a mark.
 
 Sizes and results
 -----------------
 
-Generations are counted modulo 2, so a tag's generation wraps on its second allocation. The table gives the runs of ``make model`` that must pass, with the numbers from our last run on a shared, busy machine. The whole target took 11 minutes there, including the counterexample runs.
+Generations are counted modulo 2, so a tag's generation wraps on its second allocation. The table gives the runs of ``make model`` that must pass, with the numbers from our last run on a shared, busy machine. The whole target took 9.5 minutes there, including the counterexample runs.
 
 .. list-table::
    :header-rows: 1
@@ -48,30 +54,31 @@ Generations are counted modulo 2, so a tag's generation wraps on its second allo
    * - messages
      - 2 tags, 2 local tokens, 1 ID, 1 destination, 4 AXI requests, 1 failure, 2 drains, 1 duplicate, 1 silent request, no reset
      - 2,627,767
-     - 35 s
+     - 36 s
    * - messages_two_ids
      - as above with 2 IDs and 3 requests
      - 5,655,479
-     - 137 s
+     - 83 s
    * - messages_sessions
      - 3 requests, 2 resets, 2 session values, 1 drain, no duplicate or silent request
      - 1,636,176
-     - 48 s
+     - 22 s
    * - pipeline
      - 2 tags, 1 local token, 1 ID, reads only, every input sequence
-     - 378,773
-     - 187 s
+     - 554,096
+     - 83 s
    * - pipeline_writes
-     - reads and writes, both lanes and both engines, first 14 cycles after reset
-     - 208,894
-     - 51 s
+     - reads and writes, both lanes and both engines, first 22 cycles after reset
+     - 1,587,891
+     - 168 s
 
 What the models leave out:
 
 * More than one destination, and a third tag. A second destination at three requests ran for four minutes without finishing, and a third tag at four requests for two and a half, so we stopped both. The source-node check and drains of one destination while another is busy are left to simulation.
 * Resets together with four requests, duplicates and silent requests. One reset at four requests ran past five minutes. The reset run keeps the rest.
-* In the pipeline model, the full state space with writes. With reads and writes together the state space does not finish within five minutes, so that run is limited to 14 cycles. The write engine is the read engine's logic on its own list, and the full run covers that logic on reads.
+* In the pipeline model, the full state space with writes. With reads and writes together the state space does not finish within five minutes, so that run is limited to 22 cycles. The write engine is the read engine's logic on its own list, and the full run covers that logic on reads.
 * More than one ID per channel, so the priority ready queue never has to choose between IDs, and data beats (every token returns in one beat).
+* In the timeout engine, more than one entry per timer word, the epoch counters themselves, and more than one walk at a time. A walk request reaches the walk slot at once, without the request flags and the health manager's registers, and the health manager turns the destination HEALTHY in the cycle of the done pulse.
 * Strikes, the SUSPECT state, credits counted in beats, the power handshake and APB.
 
 Rules the plan left open
