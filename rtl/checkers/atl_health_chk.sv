@@ -26,12 +26,22 @@ module atl_health_chk #(
     input logic                                                       drain_dropped
 );
 
+  // The unit's reset copy has no value before the first reset reaches it, so
+  // the assertions wait for that reset
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   import atl_pkg::*;
 
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !reset_seen);
 
   // Command handshake
   a_cmd_done :

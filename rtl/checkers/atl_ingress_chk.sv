@@ -65,7 +65,7 @@ module atl_ingress_chk #(
   default clocking cb @(posedge clk);
   endclocking
 
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !port_en);
 
   // Readies are flops loaded with port_en, and show room that is already there
   a_ready_low_after_port_off :

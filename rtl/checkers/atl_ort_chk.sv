@@ -48,6 +48,16 @@ module atl_ort_chk #(
     input logic                 [atl_pkg::TAG_W-1:0]           log_tag
 );
 
+  // The unit's reset copy has no value before the first reset reaches it, so
+  // the assertions wait for that reset
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   import atl_pkg::*;
 
   // Free-list shadow, covering the release set, the FIFO and the reset counter
@@ -73,7 +83,7 @@ module atl_ort_chk #(
 
   for (genvar port = 0; port < NUM_RELEASE; port++) begin : g_release
     a_release_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                      release_valid[port] |-> !in_list_q[release_tag[port]])
     else $error("tag %0d released while already free", release_tag[port]);
 
@@ -90,48 +100,48 @@ module atl_ort_chk #(
     end
 
     a_release_idle :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                      released_q |->
                      link_q[released_tag_q] == LINK_FREE && !ret_busy_q[released_tag_q]);
 
     for (genvar other = port + 1; other < NUM_RELEASE; other++) begin : g_pair
       a_release_distinct :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                        release_valid[port] && release_valid[other] |->
                        release_tag[port] != release_tag[other]);
     end
   end
 
   a_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push_valid |-> push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) push_valid |-> push_ready);
 
   // Allocation
   a_free_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    free_valid |-> in_list_q[free_tag] && link_q[free_tag] == LINK_FREE &&
                    !ret_busy_q[free_tag] && free_gen == gen_q[free_tag] + 1'b1);
 
   a_alloc_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    alloc_valid |-> free_valid && alloc_tag == free_tag && alloc_gen == free_gen &&
                    link_q[alloc_tag] == LINK_FREE && !ret_busy_q[alloc_tag]);
 
   // Send and discard
   a_grant_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    tx_grant |-> link_q[tx_req_tag] == LINK_PENDING);
 
   a_head_state :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    tx_req_valid |-> link_q[tx_req_tag] == LINK_PENDING ||
                    link_q[tx_req_tag] == LINK_ABORTED_UNSENT);
 
   a_head_answered :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_req_valid |-> tx_grant != tx_discard);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tx_req_valid |-> tx_grant != tx_discard);
 
   // Return done
   a_return_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_valid |-> ret_busy_q[ret_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ret_valid |-> ret_busy_q[ret_tag]);
 
   // A completion always comes with a state change of its tag
   logic                 [2:0]            cpl_valid_q;
@@ -152,26 +162,26 @@ module atl_ort_chk #(
 
   for (genvar source = 0; source < 3; source++) begin : g_cpl
     a_cpl_link_tag :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                      cpl_valid[source] |-> cpl_token[source] < TOKEN_W'(NUM_TAGS));
 
     a_cpl_changed :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                      cpl_valid_q[source] |-> link_q[cpl_tag_q[source]] != cpl_state_q[source]);
   end
 
   a_cpl_lanes_distinct :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    cpl_valid[0] && cpl_valid[1] |-> cpl_token[0] != cpl_token[1]);
 
   // Claims only on the current generation
   a_claim_gen :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    evt_valid && verdict == VERDICT_CLAIM |->
                    gen_q[evt_tag] == evt_gen && link_q[evt_tag] == LINK_OUTSTANDING);
 
   a_quarantine_count :
-  assert property (@(posedge clk) disable iff (!rst_n) tags_quarantined == ($bits(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tags_quarantined == ($bits(
       tags_quarantined
   ))'($countones(
       quarantined
@@ -230,29 +240,29 @@ module atl_ort_chk #(
   end
 
   a_log_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    shadow_count_q <= (SHADOW_W + 1)'(LOG_QUEUE_DEPTH));
 
   // A capture is dropped only when the queue is full
   a_log_lost_full :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    log_lost[0] |-> capture_valid[0] &&
                    shadow_count_q == (SHADOW_W + 1)'(LOG_QUEUE_DEPTH));
   a_log_lost_full_second :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    log_lost[1] |-> capture_valid[1] &&
                    shadow_count_q + (SHADOW_W + 1)'(captured[0]) ==
                    (SHADOW_W + 1)'(LOG_QUEUE_DEPTH));
 
   // Oldest capture first, read whenever the matcher leaves the port idle
   a_log_read_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    log_read_en |-> shadow_count_q != '0 &&
                    log_read_tag == shadow_tag_q[shadow_head_q]);
   a_log_read_port :
-  assert property (@(posedge clk) disable iff (!rst_n) log_read_en |-> !port_busy);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) log_read_en |-> !port_busy);
   a_log_read_progress :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    shadow_count_q != '0 && !port_busy |-> log_read_en);
 
   // Bounded wait of the oldest record, counted from the shadow queue. The
@@ -275,41 +285,41 @@ module atl_ort_chk #(
   end
 
   a_log_wait_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    head_wait_q <= HEAD_WAIT_W'(LOG_WAIT_LIMIT + LOG_WAIT_SLACK))
   else $error("log record waited %0d cycles for the context port", head_wait_q);
   a_log_steal_reads :
-  assert property (@(posedge clk) disable iff (!rst_n) log_steal |-> !port_busy && log_read_en);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) log_steal |-> !port_busy && log_read_en);
   a_log_steal_after_limit :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    log_steal |-> head_wait_q == HEAD_WAIT_W'(LOG_WAIT_LIMIT));
   a_log_steal_single :
-  assert property (@(posedge clk) disable iff (!rst_n) log_steal |=> !log_steal);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) log_steal |=> !log_steal);
 
   c_log_steal :
-  cover property (@(posedge clk) disable iff (!rst_n) log_steal);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) log_steal);
 
   a_log_record :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    log_read_en |=> log_valid && log_tag == atl_pkg::TAG_W'($past(log_read_tag)));
   a_log_record_only :
-  assert property (@(posedge clk) disable iff (!rst_n) !log_read_en |=> !log_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !log_read_en |=> !log_valid);
 
   // A queued tag is never handed out before its context has been read
   a_log_queued_not_offered :
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> !tag_queued_free);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) free_valid |-> !tag_queued_free);
   a_log_queued_not_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !tag_queued_alloc);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) alloc_valid |-> !tag_queued_alloc);
 
   // State encoding
   for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_tag
     a_state_legal :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                      link_q[tag] inside {LINK_FREE, LINK_PENDING, LINK_OUTSTANDING,
                                          LINK_QUARANTINED, LINK_ABORTED_UNSENT});
 
     a_vectors :
-    assert property (@(posedge clk) disable iff (!rst_n) !(live[tag] && quarantined[tag]));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(live[tag] && quarantined[tag]));
   end
 
 endmodule

@@ -47,6 +47,16 @@ module atl_ort_formal_chk #(
     input logic                 [   NUM_TAGS-1:0]              quarantined
 );
 
+  // The unit's reset copy has no value before the first reset reaches it, so
+  // the assertions wait for that reset
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   import atl_pkg::*;
 
   function automatic logic [NUM_TAGS-1:0] decode(input logic valid, input logic [TAG_W-1:0] tag);
@@ -160,38 +170,38 @@ module atl_ort_formal_chk #(
 
   // Neighbour rules
   a_alloc_head :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    alloc_valid |-> free_valid && alloc_tag == free_tag);
 
   a_tx_queued :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    tx_req_valid |-> on_link_q[tx_req_tag] && !sent_q[tx_req_tag]);
 
   a_return_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    ret_valid |-> returning_q[ret_tag] && done_q[ret_tag]);
 
   // No tag reuse
   a_alloc_unused :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    alloc_valid |-> !in_use[alloc_tag] && done_q[alloc_tag])
   else $error("tag %0d allocated while in use", alloc_tag);
 
   a_head_listed :
-  assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> listed_q[free_tag]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) free_valid |-> listed_q[free_tag]);
 
   a_listed_unused :
-  assert property (@(posedge clk) disable iff (!rst_n) (listed_q & in_use) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (listed_q & in_use) == '0);
 
   a_release_once :
-  assert property (@(posedge clk) disable iff (!rst_n) (release_hit & listed_q) == '0 && $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (release_hit & listed_q) == '0 && $countones(
       release_hit
   ) == $countones(
       release_valid
   ));
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(tags_free) + $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) 32'(tags_free) + $countones(
       release_pending
   ) == $countones(
       listed_q
@@ -199,13 +209,13 @@ module atl_ort_formal_chk #(
 
   // Exactly-once completion
   a_cpl_link_token :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    (!cpl_valid[0] || cpl_token[0] < TOKEN_W'(NUM_TAGS)) &&
                    (!cpl_valid[1] || cpl_token[1] < TOKEN_W'(NUM_TAGS)) &&
                    (!cpl_valid[2] || cpl_token[2] < TOKEN_W'(NUM_TAGS)));
 
   a_cpl_once :
-  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $countones(
       cpl_hit
   ) == $countones(
       cpl_all
@@ -213,59 +223,59 @@ module atl_ort_formal_chk #(
   else $error("second completion or completion of an idle tag (%b)", cpl_hit);
 
   a_leave_done :
-  assert property (@(posedge clk) disable iff (!rst_n) (leave_hit & ~(done_q | cpl_hit)) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (leave_hit & ~(done_q | cpl_hit)) == '0);
 
   a_live :
-  assert property (@(posedge clk) disable iff (!rst_n) live == (on_link_q & ~done_q));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) live == (on_link_q & ~done_q));
 
   // Generations
   a_alloc_gen :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    alloc_valid |-> alloc_gen == shadow_gen_q[alloc_tag] + 1'b1);
 
   a_claim_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    claim |-> rsp_current && evt_src_match && evt_fits && sent_q[evt_tag] &&
                    !quarantined_q[evt_tag])
   else $error("tag %0d claimed with generation %0d", evt_tag, evt_gen);
 
   a_late_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    late |-> rsp_current && evt_src_match && quarantined_q[evt_tag]);
 
   // Quarantine entry and exit
   a_quarantine :
-  assert property (@(posedge clk) disable iff (!rst_n) quarantined == quarantined_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) quarantined == quarantined_q);
 
   // Progress in the cycle an event arrives
   a_claim_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    evt_valid && rsp_current && evt_src_match && evt_fits &&
                    on_link_q[evt_tag] && sent_q[evt_tag] && !done_q[evt_tag] |-> claim);
 
   a_late_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    evt_valid && rsp_current && evt_src_match && quarantined_q[evt_tag] |-> late);
 
   a_abort_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) (lane_live & ~cpl_hit) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (lane_live & ~cpl_hit) == '0);
 
   a_head_abort_taken :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    tx_req_valid && tx_req_abort && !done_q[tx_req_tag] |-> cpl_hit[tx_req_tag]);
 
   a_release_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) (lane_release_due & ~lane_drain) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (lane_release_due & ~lane_drain) == '0);
 
   // Table state against the shadow
   a_link_state :
-  assert property (@(posedge clk) disable iff (!rst_n) link_q == link_expected);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) link_q == link_expected);
 
   a_gen :
-  assert property (@(posedge clk) disable iff (!rst_n) gen_q == shadow_gen_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) gen_q == shadow_gen_q);
 
   a_return_busy :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_busy_q == returning_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ret_busy_q == returning_q);
 endmodule
 
 bind atl_ort atl_ort_formal_chk #(

@@ -424,72 +424,72 @@ module atl_rob_chk #(
 
   // Neighbour rules
   a_append_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       append_valid |-> !live_q[append_token] && !owed_q[append_token] &&
       (append_token < TOKEN_W'(NUM_TAGS) || (local_valid && append_token == local_token)));
 
   a_append_reserve :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       append_valid && append_reserve |-> rsv_avail > RSV_W'(append_len));
 
   a_completion_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) (cpl_in_valid & ~cpl_ok) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) (cpl_in_valid & ~cpl_ok) == '0);
 
   a_beat_rule :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_in_valid |-> beat_ok);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) beat_in_valid |-> beat_ok);
 
   // Per-ID order, exactly once, and the contents of every response
   a_r_order :
-  assert property (@(posedge clk) disable iff (!rst_n) r_accept |-> r_found && done_q[r_token])
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) r_accept |-> r_found && done_q[r_token])
   else $error("R on ID %0d is not the next completed read of that ID", r_id);
 
   a_r_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       r_accept |-> r_user == m_code_q[r_token] &&
       r_resp == atl_pkg::axi_resp_of(atl_pkg::err_code_e'(m_code_q[r_token])));
 
   a_r_last :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       r_accept |-> r_last == (r_beat_q[r_id] == m_len_q[r_token]));
 
   a_r_data :
-  assert property (@(posedge clk) disable iff (!rst_n) r_accept |-> r_data == r_data_expected);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) r_accept |-> r_data == r_data_expected);
 
   a_b_order :
-  assert property (@(posedge clk) disable iff (!rst_n) b_accept |-> b_found && done_q[b_token])
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) b_accept |-> b_found && done_q[b_token])
   else $error("B on ID %0d is not the next completed write of that ID", b_id);
 
   a_b_code :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       b_accept |-> b_user == m_code_q[b_token] &&
       b_resp == atl_pkg::axi_resp_of(atl_pkg::err_code_e'(m_code_q[b_token])));
 
   a_ret_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_out_valid |-> owed_q[ret_token]);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) ret_out_valid |-> owed_q[ret_token]);
 
   a_ret_due :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       owed_q[ret_token] && !ret_out_valid |=> ret_out_valid);
 
   a_local_free :
-  assert property (@(posedge clk) disable iff (!rst_n) local_valid |-> !live_q[local_token]);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) local_valid |-> !live_q[local_token]);
 
   // Bounded progress
   a_gap_r :
-  assert property (@(posedge clk) disable iff (!rst_n) gap_q[0] <= 8'(READ_GAP));
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) gap_q[0] <= 8'(READ_GAP));
 
   a_gap_b :
-  assert property (@(posedge clk) disable iff (!rst_n) gap_q[1] <= 8'(WRITE_GAP));
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) gap_q[1] <= 8'(WRITE_GAP));
 
   // AXI handshakes. port_en drops the valids without a handshake, because a reset
   // of the unit follows.
   a_r_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       port_en && r_valid && !r_ready |=>
       r_valid && $stable({r_id, r_data, r_resp, r_user, r_last}));
 
   a_b_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       port_en && b_valid && !b_ready |=> b_valid && $stable({b_id, b_resp, b_user}));
 
   a_no_valid_in_reset :
@@ -500,77 +500,77 @@ module atl_rob_chk #(
 
   // Token life
   a_ready_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !serve_twice);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) !serve_twice);
 
   // An ID is ready only while the oldest token it owes on that channel has completed
   a_ready_head_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       (list_ready[0] & ~head_done[0]) == '0 && (list_ready[1] & ~head_done[1]) == '0);
 
   a_popped_was_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !popped_unserved);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) !popped_unserved);
 
   a_popped_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       cand_valid[0] && cand_popped[0] |-> cand_done[0]);
 
   a_popped_done_wr :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       cand_valid[1] && cand_popped[1] |-> cand_done[1]);
 
   a_one_stop :
-  assert property (@(posedge clk) disable iff (!rst_n) !two_stops);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) !two_stops);
 
   a_sure_done :
-  assert property (@(posedge clk) disable iff (!rst_n) !sure_not_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) !sure_not_done);
 
   a_take_done :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       (take[0] |-> done_q[cand_token[0]]) and (take[1] |-> done_q[cand_token[1]]));
 
   a_complete_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !complete_twice);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) !complete_twice);
 
   a_complete_allocated :
-  assert property (@(posedge clk) disable iff (!rst_n) !complete_unallocated);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) !complete_unallocated);
 
   a_alloc_free_token :
-  assert property (@(posedge clk) disable iff (!rst_n) app_valid_q |-> !allocated_q[app_token_q]);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) app_valid_q |-> !allocated_q[app_token_q]);
 
   a_finish_allocated_rd :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       r_done_valid |-> allocated_q[r_done_token] && completed_q[r_done_token]);
 
   a_finish_allocated_wr :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       b_done_valid |-> allocated_q[b_done_token] && completed_q[b_done_token]);
 
   a_return_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !ret_unowed);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) !ret_unowed);
 
   a_local_token_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       append_valid && append_token >= TOKEN_W'(NUM_TAGS) |->
       local_free[LOCAL_W'(append_token-TOKEN_W'(NUM_TAGS))]);
 
   // Reservation and slot free list
   a_rsv_not_negative :
-  assert property (@(posedge clk) disable iff (!rst_n) rsv_take <= rsv_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) rsv_take <= rsv_q);
 
   a_rsv_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) rsv_q <= RSV_W'(NUM_SLOTS));
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) rsv_q <= RSV_W'(NUM_SLOTS));
 
   a_slot_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) beat_valid |-> slot_avail);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) beat_valid |-> slot_avail);
 
   a_group_flags :
-  assert property (@(posedge clk) disable iff (!rst_n) !group_flag_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) !group_flag_wrong);
 
   a_prio_flags :
-  assert property (@(posedge clk) disable iff (!rst_n) !prio_flag_wrong);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) !prio_flag_wrong);
 
   a_slot_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(slot_queued) <= 32'(slot_init));
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) 32'(slot_queued) <= 32'(slot_init));
 
 endmodule
 

@@ -17,6 +17,16 @@ module atl_rsp_match_chk #(
     input logic              [TOKEN_W-1:0] cpl_token
 );
 
+  // The unit's reset copy has no value before the first reset reaches it, so
+  // the assertions wait for that reset
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
+
   // Claimed message still to complete
   logic             claim;
   logic             open_q;
@@ -40,21 +50,21 @@ module atl_rsp_match_chk #(
 
   // Full rate except in a steal cycle of the table
   a_ready_unless_steal :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_ready == !ctx_steal);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_ready == !ctx_steal);
 
   a_rob_claimed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    rob_valid |-> open_q && rob_tag == open_tag_q);
 
   a_cpl_claimed :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    cpl_valid |-> open_q && cpl_token == TOKEN_W'(open_tag_q));
 
   a_one_open :
-  assert property (@(posedge clk) disable iff (!rst_n) claim && open_q |-> cpl_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) claim && open_q |-> cpl_valid);
 
   c_back_to_back_claims :
-  cover property (@(posedge clk) disable iff (!rst_n) claim ##1 claim);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) claim ##1 claim);
 
 endmodule
 
