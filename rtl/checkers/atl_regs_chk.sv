@@ -108,11 +108,12 @@ module atl_regs_chk #(
   a_cmd_done_only_when_busy :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en) hcmd_cmd_done |-> cmd_busy);
 
-  // Counters move only upward between clears
+  // Counters move only upward between clears. The sampled rst_n is in the
+  // antecedent, because the last reset edge comes after port_en has risen.
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
     a_counter_monotonic :
     assert property (@(posedge clk) disable iff (!rst_n || !port_en)
-        !cnt_clear |=> cnt_q[i] >= $past(cnt_q[i]));
+        rst_n && !cnt_clear |=> cnt_q[i] >= $past(cnt_q[i]));
   end
 
   // Error log

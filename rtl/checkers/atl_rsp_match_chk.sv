@@ -48,9 +48,11 @@ module atl_rsp_match_chk #(
     end
   end
 
-  // Full rate except in a steal cycle of the table
+  // Full rate except in a steal cycle of the table. The ready holds rst_n,
+  // whose copy rises at a clock edge, so its sampled value is compared too.
   a_ready_unless_steal :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_ready == !ctx_steal);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   rx_ready == (rst_n && !ctx_steal));
 
   a_rob_claimed :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
