@@ -11,6 +11,7 @@ module atl_link_requester_eqv #(
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
+    input  logic                                   port_en,
     input  atl_pkg::atl_cfg_t                      cfg,
     output logic                                   tl_tx_d_valid,
     output logic                                   tl_tx_d_sop,
@@ -138,6 +139,7 @@ module atl_link_requester_eqv #(
   ) u_link (
       .clk             (clk),
       .rst_n           (rst_n),
+      .port_en         (port_en),
       .cfg             (cfg),
       .tl_tx_d_valid   (tl_tx_d_valid),
       .tl_tx_d_sop     (tl_tx_d_sop),
