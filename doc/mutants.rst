@@ -56,29 +56,25 @@ The first runs left these survivors, and this is how each was closed:
 * m01, m02, m08, m09, m11 and m21 failed early tests, but a later test then
   waited forever or for its own time limit, and the runs ended on the wall
   clock. A run now stops at the first failed test.
-* m22 fails no test until one waits forever for ``lp_req``. The ingress and
+* m22 failed no test until one waited forever for ``lp_req``. The ingress and
   link testbenches now stop with ``$fatal`` 20,000 cycles after the last
   reset. Every test there starts with a reset and runs a few thousand cycles
-  at most.
+  at most. The line of m22 has since gone (see below).
 * m20 changes the start-of-packet bit of the inbound port in the requester
   build, where valid is tied low and nothing reads the port. eqy proves the
   link, wired as the requester top wires it, equal with and without the
   mutant. The proof uses an 8-bit data path, 4-entry RX queues and 8 tags to
-  stay small. The mutated line does not depend on these sizes.
+  stay small. The mutated line does not depend on these sizes. The wrapper
+  leaves ``port_en`` as a free input, so the proof holds for any sequence of
+  it, not only the one the top's reset flop gives.
 * m15 is waived. It changes only the reset value of ``clear_valid_q``, and the
   clear it causes in the first cycle after reset finds every destination
   already reset, with no strikes to clear and none to block. No eqy proof
   was tried, because eqy compares the next-state logic of matched registers,
   and a reset value differs there even though no output can show it.
 
-Results
--------
-
-The table below was measured with ``make mutants`` as part of ``.ci/run``
-(``SIM`` and ``SEED`` at their defaults, so the unit tests ran on the
-simulator named in ``tools/`` and the table and link tests on Verilator). It
-ended with ``28 killed, 1 equivalent, 1 survived (1 waived)`` and ``30 passed,
-0 failed``.
+Changes to the table
+--------------------
 
 Rows m05, m12, m13 and m23 left the table because the lines they changed are
 gone: the error log's record queue replaced m05's line, the timeout engine's
@@ -90,6 +86,46 @@ unit tests then got a cycle watchdog on every open-ended wait, and the
 watchdog kills it. Mutant m34 survived its first run, so the completer got a
 test of inbound messages of unknown type (``test_unknown_inbound_dropped``),
 which kills it.
+
+Later changes to the ingress, table, matcher, reorder buffer, timeout engine,
+completer, registers and link moved most lines. Every row was looked up again
+by its old text in its own file, and where the text is found exactly once the
+row now points at that line. Two rows left the table because their lines are
+gone:
+
+* m19 changed ``assign lp_req = (state == PWR_REQ);``. ``lp_req`` is now a
+  port flop, cleared by ``port_en`` at the first edge of a reset and loaded
+  from the next power state, and no line of that form is left.
+* m22 changed ``assign credit_owed = (owed_vc0 != '0) | (owed_vc1 != '0);``.
+  ``credit_owed`` now also covers the registered credit outputs, and the
+  statement spans two lines with four terms, so the old line is gone.
+
+The line of m20 is still there in the requester branch of the link receiver,
+but it was realigned with its neighbors. Its old and new text were updated to
+the new spacing and the fault is the same. Rows m35 and m36 were drawn in
+place of m19 (data) and m22 (control) with ``draw.py --add 2`` and the seed
+the table already uses, which gives one control and one data row, so the
+table again holds 30 rows, 15 of them in control logic. The table was
+committed before any of its rows was run.
+
+Results
+-------
+
+The table below was measured with ``make mutants MUTANT_JOBS=3`` (``SIM`` and
+``SEED`` at their defaults, so the unit tests ran on the simulator named in
+``tools/`` and the table tests on Verilator). It ended with::
+
+    24 killed, 1 equivalent, 1 survived (1 waived), 0 no-build, 0 timeout, 0 gone, 4 not run
+    26 passed, 4 failed
+
+The four register rows (m27 to m30) were not run. Their test, ``test_regs``,
+runs the bridge build, and on the unmodified copy two of its three tests
+failed because the bridge testbench's check of a quiet local-memory master
+read an unknown valid before the output flops had sampled reset. The run
+therefore fails, as every check that cannot run does, until ``test_regs``
+passes again and the register rows are run (``make mutants
+MUTANT_UNITS=regs``). The m20 proof ran and passed, and the waiver of m15 was
+checked against the changed health manager and still holds.
 
 .. list-table::
    :header-rows: 1
@@ -153,7 +189,7 @@ which kills it.
      - timeout
      - data
      - killed
-     - ``test_unit_timeout``
+     - ``test_unit_timeout`` (watchdog)
    * - m15
      - health
      - control
@@ -174,11 +210,6 @@ which kills it.
      - data
      - killed
      - ``test_unit_health``
-   * - m19
-     - link
-     - data
-     - killed
-     - ``test_unit_link``
    * - m20
      - link
      - data
@@ -188,12 +219,7 @@ which kills it.
      - link
      - control
      - killed
-     - ``test_unit_link``
-   * - m22
-     - link
-     - control
-     - killed
-     - ``test_unit_link`` (watchdog)
+     - ``test_unit_link`` (bridge build)
    * - m24
      - completer
      - control
@@ -212,23 +238,23 @@ which kills it.
    * - m27
      - regs
      - data
-     - killed
-     - ``test_regs`` (``test_regs_interrupts``)
+     - not run
+     - ``test_regs`` fails unmodified
    * - m28
      - regs
      - control
-     - killed
-     - ``test_regs`` (``test_regs_interrupts``)
+     - not run
+     - ``test_regs`` fails unmodified
    * - m29
      - regs
      - control
-     - killed
-     - ``test_regs`` (``test_regs_interrupts``)
+     - not run
+     - ``test_regs`` fails unmodified
    * - m30
      - regs
      - control
-     - killed
-     - ``test_regs`` (``test_regs_interrupts``)
+     - not run
+     - ``test_regs`` fails unmodified
    * - m31
      - ort
      - data
@@ -249,6 +275,16 @@ which kills it.
      - control
      - killed
      - ``test_unit_completer`` (``test_unknown_inbound_dropped``)
+   * - m35
+     - ingress
+     - control
+     - killed
+     - ``test_unit_ingress``
+   * - m36
+     - ort
+     - data
+     - killed
+     - ``test_unit_ort``
 
 The regs rows first named ``test_top``, which runs the whole requester build
 for tens of minutes. They now name ``test_regs``, the register test of the
