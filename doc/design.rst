@@ -40,7 +40,7 @@ Units
      - ``atl_completer``
      - Bridge build only: inbound requests onto the AXI4 master, local timeout, drain answers
 
-``atl_core`` holds every unit but the completer, and the two tops (``atl_requester_top`` and ``atl_bridge_top``) put flat ports around it. The units talk through SystemVerilog interfaces with modports. The shared pieces are the package ``atl_pkg`` (widths, header layout, enums, error codes), the RAM wrappers ``atl_ram_1r1w`` and ``atl_ram_1p``, ``atl_clock_gate`` and the FIFOs. Every unit is parameterized in its tag count, so the formal harness can build the tracking core at 8 tags.
+``atl_core`` holds every unit but the completer, and the two tops (``atl_requester_top`` and ``atl_bridge_top``) put flat ports around it. The units talk through SystemVerilog interfaces with modports. The shared pieces are the package ``atl_pkg`` (widths, header layout, enums, error codes), the RAM wrappers ``atl_ram_1r1w`` and ``atl_ram_1p``, ``atl_clock_gate``, the reset register ``atl_reset`` and the FIFOs. Every unit is parameterized in its tag count, so the formal harness can build the tracking core at 8 tags.
 
 Tags, tokens and generations
 ----------------------------
@@ -83,6 +83,8 @@ Request path
 
 Ingress handles one request per cycle. An AR enters its pipeline at once. An AW is checked first and then waits in a staging queue until all of its W beats are in the write data buffer, so a write whose data is late never holds the reads behind it in the in-order request queue. An unsupported AW never enters the buffer. Its W beats are taken and dropped, and it completes after WLAST, so a burst longer than the buffer cannot block the write channel.
 
+ARREADY, AWREADY and WREADY are flops, so each is computed a cycle ahead from the room that the AR queue, the staging queue and the buffer will have after this cycle's pushes and pops. While a write is open, WREADY follows the room in the buffer, because the beat belongs to the oldest staged AW whose data is not complete. With no write open we raise WREADY only for an AW that is already waiting (AWVALID high and AWREADY low), because AXI holds that AW until it is taken, and the first beat then goes in the same cycle as its AW. A beat that comes with a fresh AW is taken one cycle after it. For example, a master that drives AW and its first W beat together against an idle port sees AWREADY in the first cycle and WREADY in the second.
+
 The AR skid queue and the write staging queue store the raw address. A stage of its own registers the request picked from them, and the aperture subtract runs from that register, split at bit 32 into a carry-select, because a 64-bit subtract straight from the AXI pins does not fit the cycle. The pipeline then checks the request, decodes the address through the map RAM, looks up the destination's health and the ID's class, and allocates. A link request takes the free-list head, reserves its read beats in the reorder buffer, appends its token to its ID's list, and is written to the context RAM and the timer RAM. The destination's health is looked up again in the allocation cycle, so a request that waited for a tag while its destination failed completes locally with DEST_FAILED instead of following the drain marker.
 
 When the free list is empty, ingress waits while any tag is PENDING or OUTSTANDING, because such a tag comes back within 1.25T. When every tag is QUARANTINED nothing comes back until a late response or a drain, so link requests complete locally with TAGS_QUARANTINED. The test is on all 512 quarantine bits, so a free list that only holds back a tag for the error log is waited out like an empty one.
@@ -112,6 +114,10 @@ Aborted tokens carry a deadline, so they go to a priority ready queue that each 
 
 The R engine returns one 64 B read per cycle, on a single ID and on many. While its ready queue is empty it walks the next pointers speculatively, with the next-pointer RAM output feeding its own read address through one mux, and checks done on the registered token one stage later. A token found not done stays at the head for the done-while-head path. While the queue holds a token, we take that token instead and park the walk's next token for one cycle. A parked token that is done is loaded if the engine is free, and otherwise it leaves by the same stop path as a walk candidate, so a successor that is not done yet never costs a return cycle.
 
+Each channel ends in an output register, so every R and B output comes from a flop. The register takes the head of its queue when it is empty or when its beat is accepted, and a beat counts as returned only when the valid flop and the ready are both high. Slots, reservations and return done follow that accepted beat. The R queue in front of the register has three entries, so the read engine still holds four beats at most. The R payload register is 512 bits wide, and it sits behind a clock gate whose enable is its load. Return done to the table shares one port between the channels, and a channel whose return loses it must keep its register empty in the next cycle. Because the valid is a flop, that hold is decided a cycle early from the arbiter's next pending state.
+
+The valid flop loads ``port_en`` together with a full flag, and the full flag alone keeps the beat. When ``port_en`` falls the valid drops at the next edge and the beat stays in the register, so a beat that ``port_en`` hides is never lost or taken twice while the unit still runs. At the top the unit reset follows two cycles later and clears both flags.
+
 Timeouts
 --------
 
@@ -133,12 +139,71 @@ Each destination has a state and a 4-bit strike counter in flops, so strikes and
 Completer
 ---------
 
-In the bridge build the completer takes inbound requests from VC 0 into one of 256 slots and issues them on its AXI4 master with the local base address added and the source node's low eight bits as the AXI ID. It keeps a read list and a write list of slots per ID, because local memory may return a B before an earlier read's R data. Read data is collected and sent as one response message. R and B from local memory pass through two-entry register slices before the list lookup, so RREADY and BREADY come from flops. A local timeout, by the same epoch scheme, answers a slot with status 3 and drops the late local response. A drain marker is answered after every earlier request from its source has been answered.
+In the bridge build the completer takes inbound requests from VC 0 into one of 256 slots and issues them on its AXI4 master with the local base address added and the source node's low eight bits as the AXI ID. It keeps a read list and a write list of slots per ID, because local memory may return a B before an earlier read's R data. Read data is collected and sent as one response message. A local timeout, by the same epoch scheme, answers a slot with status 3 and drops the late local response. A drain marker is answered after every earlier request from its source has been answered.
+
+Every output of the AXI4 master comes from a flop. AR, AW and W each have a port register and one skid entry behind it. A request goes straight into the port register when that is empty or being taken, and into the skid entry only when the port register is stalled. The channel therefore still moves one beat per cycle while local memory is ready, and it takes a new request while its skid entry is empty. R and B from local memory pass through two-entry slices before the list lookup. RREADY and BREADY are flops set from the slice occupancy after this cycle's push and pop, so a full slice never sees another beat. The port valids and the two readies load ``port_en``.
+
+Link interface
+--------------
+
+``atl_link`` fills the two TX lanes from the request queue and, in the bridge build, from the completer's responses. A message starts only when its VC holds credit for every beat, and it owns its lane until its last beat. The TX valids, ``tl_ready``, the RX credit outputs and ``lp_req`` are all flops.
+
+``tl_ready`` is a flop that clears on a low ``port_en`` and sets in the next cycle with ``port_en`` high. The TX and RX lane logic reads that same flop, so a beat is sent or taken only in a cycle in which the link layer also sees ``tl_ready`` high. A message that a reset cuts off on a TX lane is never finished. The link layer discards it when ``tl_ready`` falls.
+
+Each VC has a receive queue whose depth is the credit that the block advertises. Every beat popped from a queue owes one credit, and the full depth is owed from reset, so it goes out as soon as ``tl_ready`` is high. The credit outputs are flops, so a credit handed over at the edge where ``port_en`` clears them is lost. This does no harm, because the owed counts are reset to the full depth behind it.
+
+A queue stores only the header fields that its reader uses, because a RAM column that nothing reads is still built and only later removed by synthesis.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Queue
+     - Build
+     - Entry
+     - Bits
+   * - VC 1
+     - both
+     - first and last flags, the fields the matcher reads (type, tag, generation, session, source, length, status and marker) and 512 data bits, without byte enables
+     - 550
+   * - VC 0
+     - bridge
+     - first and last flags, every request field but the destination and status, 512 data bits and 64 byte enables
+     - 681
+   * - VC 0
+     - requester
+     - the first-beat flag only, so that each dropped message is counted once
+     - 1
+
+A header-lane entry in the bridge's VC 0 queue writes only its flags and header columns, to save RAM power.
+
+The low-power control has three states: run, request and exit. ``lp_req`` is a flop loaded from the next state, so it rises and falls in the same cycle as the state. ``lp_block`` is high in every state but run, and while it is high ingress allocates nothing, the TX stage sends nothing and the drain timers stand still. A reset puts the state machine into exit rather than run, because the link layer may still be in its low-power state from before the reset. Nothing is then sent until ``lp_ack`` is low, while ``lp_req`` stays low from the first edge of the reset.
 
 Clock enables and reset
 -----------------------
 
 Every register has an explicit enable and RAM enables are driven only for real accesses. The large flop banks (tag state, ID lists, destination state and strikes) sit behind ``atl_clock_gate`` instances enabled by the bank's writes. During idle only the timebase and epoch counters toggle.
+
+``rst_n`` goes only to ``atl_reset``, where it loads one top flop and, through ``port_en`` below, the port output flops. The top flop is copied into one flop per unit (eight in the requester build, nine with the completer), and each copy is the synchronous reset of its unit, so every reset tree starts from a flop of its own and gets a whole cycle. The copies are equal, so all units leave reset in the same cycle. They carry a keep attribute, so synthesis does not merge them back into one.
+
+The port output flops need to go idle sooner than that. ``atl_reset`` also gives ``port_en``, which is low while ``rst_n``, the top flop or the first copy is low. Every flop that drives a valid, a ready, a credit, ``lp_req``, ``apb_pready`` or ``irq`` loads ``port_en``, so it clears at the first edge that samples ``rst_n`` low. The units behind the ports then run on their old state for two more cycles before their copies reset them, and no port shows it. After ``rst_n`` rises, ``port_en`` comes back in the cycle after the units' last reset edge, and the readies rise one edge later. The interface specification counts these edges. Data and payload flops are not cleared, because nothing reads them while their valid is low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Output flops that load ``port_en``
+   * - Ingress
+     - ARREADY, AWREADY, WREADY
+   * - Reorder buffer
+     - RVALID, BVALID
+   * - Link interface
+     - ``tl_ready``, ``tl_tx_d_valid``, ``tl_tx_h_valid``, ``tl_rx_credit_vc0``, ``tl_rx_credit_vc1``, ``lp_req``
+   * - Registers
+     - PREADY, PSLVERR, ``irq``
+   * - Completer
+     - ARVALID, AWVALID, WVALID, RREADY, BREADY of the master
+
+In the register block PREADY and PSLVERR are loaded in every cycle, so the port reset clears them from any state, and an access that is still selected when the reset ends is decoded again as a new one. ``irq`` is registered from the next interrupt status and enable, so it changes in the same cycle as the status register does.
 
 Deviations from the plan
 ------------------------
