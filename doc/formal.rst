@@ -183,7 +183,7 @@ The proofs cover the table alone. The reorder buffer, the matcher, the timer and
 Reorder buffer
 --------------
 
-The harness ``dv/formal/atl_rob_formal.sv`` builds ``atl_rob`` with 8 tags, 2-bit AXI IDs, 4 read-beat slots and 5-bit data (a 3-bit tag and a 2-bit beat number). Eight tags is the smallest size that has a local token (token 8), because the buffer has one local token per 8 tags. To keep the state small, link appends use tags 0 to 3 only, and appends use IDs 1 and 2 only. These two IDs sit in different groups of the two-level round-robin pick and ID 1 is not the first member of its group, so both levels of the pick are exercised. Four slots still hold a read of the longest length (4 beats). Appends, completions from all five sources, read beats, priority flags and R and B ready are left free within the rules below. Reset can be asserted in any cycle.
+The harness ``dv/formal/atl_rob_formal.sv`` builds ``atl_rob`` with 8 tags, 2-bit AXI IDs, 4 read-beat slots and 5-bit data (a 3-bit tag and a 2-bit beat number). Eight tags is the smallest size that has a local token (token 8), because the buffer has one local token per 8 tags. To keep the state small, link appends use tags 0 to 3 only, and appends use IDs 1 and 2 only. These two IDs sit in different groups of the two-level round-robin pick and ID 1 is not the first member of its group, so both levels of the pick are exercised. Four slots still hold a read of the longest length (4 beats). Appends, completions from all five sources, read beats, priority flags and R and B ready are left free within the rules below. Reset can be asserted in any cycle. ``port_en`` is a free input that must be low whenever reset is asserted, so it can also fall on its own without a reset behind it. In the progress task it equals the reset.
 
 We do not copy the lists. The model gives every append the next sequence number of its ID and channel and counts the responses that AXI has finished on each ID and channel. The token that AXI must return next on an ID is then the live token of that ID whose number equals the count. The model also keeps, per token, whether it has completed, its error code, its length and the read beats that arrived. Every beat of a read carries its tag and beat number as data, so the data on R shows which token it came from.
 
@@ -199,21 +199,25 @@ We do not copy the lists. The model gives every append the next sequence number 
    * - ``a_r_last``, ``a_r_data``
      - A read returns its length in beats with RLAST on the last, and each beat carries the data of that token and beat, or zero for a read that completed with an error.
    * - ``a_r_stable``, ``a_b_stable``
-     - A response waiting for ready holds its valid and payload.
+     - A response waiting for ready with ``port_en`` high holds its valid and payload.
+   * - ``a_port_idle``
+     - Neither R nor B is valid in a cycle after one with ``port_en`` low, in reset or not. The checker names it ``a_no_valid_port_off``.
    * - ``a_ret_owed``
      - Return-done to the table names a link token whose response AXI has taken, once.
    * - ``a_local_free``, ``a_rsv``
      - The free local token is never one that is still in use, and the read-beat reservation never exceeds the slots.
    * - ``a_gap_r``, ``a_gap_b``
-     - With R and B ready held high, R never goes more than 8 cycles in a row (B 6 cycles) without a transfer while the oldest token of some ID on that channel has completed (progress task only). In the checker the count stops while ready is low.
+     - With R and B ready held high, R never goes more than 9 cycles in a row (B 7 cycles) without a transfer while the oldest token of some ID on that channel has completed (progress task only). In the checker the count stops while ready is low.
    * - ``a_ret_due``
      - Return-done follows the AXI return in the next cycle or the one after (progress task only).
    * - ``a_ready_head_done``
      - The ready bit of an ID is set only while the oldest token that the ID still owes on that channel has completed (safety task only).
    * - ``a_sure_done``
      - A walk candidate loaded from the ready queue or from the park register is done (safety task only).
+   * - ``a_take_done``
+     - Every token that an engine takes has completed in the model (safety task only).
 
-The last two properties look inside the lists. An ID whose ready bit is set too early pushes its head into the ready queue before it is done. The walk loads a popped token as sure and never stops on it, so it waits on that token for good. The order properties see this only once a completed token of another ID has waited behind it, which is past the depth we can reach. The ready bit itself is wrong three cycles after the completion that set it, so ``a_ready_head_done`` finds such a fault early. It compares the ready set with the shadow's head, not with the lists' own pointers.
+The last three properties look inside the lists. An ID whose ready bit is set too early pushes its head into the ready queue before it is done. The walk loads a popped token as sure and never stops on it, so it waits on that token for good. The order properties see this only once a completed token of another ID has waited behind it, which is past the depth we can reach. The ready bit itself is wrong three cycles after the completion that set it, so ``a_ready_head_done`` finds such a fault early. It compares the ready set with the shadow's head, not with the lists' own pointers. The output registers put the first R and B responses one cycle later, so a walk that takes a token before it is done no longer reaches the order properties within the safety depth. ``a_take_done`` catches it at the take itself.
 
 Aborted tokens are returned ahead of others through the priority ready queue. The priority flag is free on every completion, so ``a_r_order`` and ``a_b_order`` also cover the priority return.
 
@@ -238,7 +242,7 @@ The neighbour rules are assumptions here and assertions in the checker (``a_appe
 Completer
 ---------
 
-The harness ``dv/formal/atl_completer_formal.sv`` builds ``atl_completer`` with 4 slots, 2 data chunks, 2 drain trackers, 1-bit AXI IDs and 8-bit data. Requests come from two sources (the AXI ID is the source's low bit) with 4 tags each, and can be reads, writes of up to 4 beats or drain markers, with a read or a marker between the beats of a write. The link's ready, the low-power block and every ready of local memory are free. Local memory answers each ID in order per channel, a read with its length in beats and a write after its last W beat, and it holds a response until it is taken. A source reuses a tag only after its response has been sent, and a marker number only after its answer.
+The harness ``dv/formal/atl_completer_formal.sv`` builds ``atl_completer`` with 4 slots, 2 data chunks, 2 drain trackers, 1-bit AXI IDs and 8-bit data. Requests come from two sources (the AXI ID is the source's low bit) with 4 tags each, and can be reads, writes of up to 4 beats or drain markers, with a read or a marker between the beats of a write. The link's ready, the low-power block and every ready of local memory are free. ``port_en`` is free as well, as the registered reset makes it. It is assumed low whenever the unit is in reset, and every cycle with ``port_en`` low is assumed to have a unit reset in it or in one of the next two cycles. Local memory answers each ID in order per channel, a read with its length in beats and a write after its last W beat, and it holds a response until it is taken. A source reuses a tag only after its response has been sent, and a marker number only after its answer.
 
 The local timer is replaced by ``dv/formal/atl_completer_timer_free.sv``, which lets any waiting slot time out in any cycle. The real timer fires a slot only 33 epochs after its request, which is far past the depth we can reach, and every slot it fires can also be fired by the replacement, so timeouts, late responses and their drops are all part of the proof.
 
@@ -273,7 +277,7 @@ The proofs replace ``atl_clock_gate`` with a wire, so a register behind a gate t
    * - ``ort_gates``
      - Link state, generation and return-busy bank of ``atl_ort_state``
    * - ``rob_gates``
-     - Append attributes, completion codes, done and head flags, local lengths, the R output queue, and per channel the live flags, ready set and head, tail and priority-count bank
+     - Twelve groups: append attributes, completion codes, done and head flags, local lengths, the R output queue (three entries), the R output register, and per channel the live flags, ready set and head, tail and priority-count bank
    * - ``completer_gates``
      - Slot flags, slot sources, slot links, the ID lists of both channels and every drain tracker
 
@@ -296,46 +300,46 @@ Results
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 37 s
+     - 54 s
    * - ``ort_progress``
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 30 s
+     - 71 s
    * - ``ort_gates``
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 1 s
+     - 3 s
    * - ``rob_safety``
      - ``abc bmc3``
      - 11 cycles
      - no failure up to depth
-     - 209 s
+     - 203 s
    * - ``rob_progress``
      - ``abc bmc3``
-     - 13 cycles
+     - 14 cycles
      - no failure up to depth
-     - 12 s
+     - 22 s
    * - ``rob_gates``
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 6 s
+     - 8 s
    * - ``completer_drain``
      - ``abc bmc3``
      - 10 cycles
      - no failure up to depth
-     - 40 s
+     - 58 s
    * - ``completer_gates``
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 3 s
+     - 4 s
 
-The whole ``make -j2 formal`` took 210 s, with ``rob_safety`` started first and the other tasks beside it. An earlier run on a less busy machine took 167 s. The bounded depths are what fits the budget of about 5 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. Out-of-range array reads become free values that way, which can only add behaviours.
+The whole ``make -j2 formal`` took 224 s, with ``rob_safety`` started first and the other tasks beside it. Run alone (``make formal_rob_safety``), ``rob_safety`` took 149 s. The bounded depths are what fits the budget of about 5 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. Out-of-range array reads become free values that way, which can only add behaviours.
 
-We tried to make ``rob_safety`` unbounded before settling on a bounded check, on a first version of the present harness that used IDs 0 and 1. ``abc pdr`` had not finished after 8 minutes, with several properties still timing out in its frames. k-induction (``smtbmc`` with Yices, induction length 4) failed its induction step on ``a_ret_owed`` and ``a_ready_head_done``, from states that cannot be reached from reset. Closing it needs invariants that tie the next-pointer RAMs, the walk and park registers, the ready queues and both output queues to the shadow, and we have not written them. A deeper bounded check does not fit either. ``smtbmc`` with Yices had not finished step 9 after 4 minutes, and with ``abc bmc3`` step 10 of ``rob_safety`` alone took 159 s in the run above. ``rob_progress`` is cheaper, but its step 13 alone took 95 s.
+We tried to make ``rob_safety`` unbounded before settling on a bounded check, on a first version of the present harness that used IDs 0 and 1. ``abc pdr`` had not finished after 8 minutes, with several properties still timing out in its frames. k-induction (``smtbmc`` with Yices, induction length 4) failed its induction step on ``a_ret_owed`` and ``a_ready_head_done``, from states that cannot be reached from reset. Closing it needs invariants that tie the next-pointer RAMs, the walk and park registers, the ready queues and both output queues to the shadow, and we have not written them. A deeper bounded check does not fit either. ``smtbmc`` with Yices had not finished step 9 after 4 minutes, and with ``abc bmc3`` step 10 of ``rob_safety`` alone took 144 s in the run above. ``rob_progress`` is cheaper (its step 13 took 3 s), and we have not run it deeper than 14 cycles.
 
 Each new property can fail. We applied one-line faults to a copy of the RTL and ran the task on it. The step is the last cycle of the counterexample, counted from 0.
 
@@ -353,23 +357,23 @@ Each new property can fail. We applied one-line faults to a copy of the RTL and 
      - ``a_gate_hold`` failed (induction step)
    * - The walk takes its candidate without checking done
      - ``rob_safety``
-     - ``a_b_code`` failed at step 10
+     - ``a_take_done`` failed at step 9
    * - A completion sets its ID ready without being at the head
      - ``rob_safety``
      - ``a_ready_head_done`` failed at step 6
    * - A completion sets its ID ready without being at the head
      - ``rob_progress``
-     - ``a_gap_b`` failed at step 12
+     - ``a_gap_b`` failed at step 13
    * - Every token loaded by the walk is marked sure
      - ``rob_safety``
      - ``a_sure_done`` failed at step 9
 
-In the head fault a completion behind the head of an ID pushes that head into the ready queue, and the walk waits on it for good. ``rob_safety`` sees the wrong ready bit three cycles after the completion. ``rob_progress`` sees it when a completed write has waited more than 6 cycles behind the stuck walk. With the earlier harness (8 link tags, 4 IDs) this fault was not found at depth 11. The three reorder-buffer faults were run on the present harness. The completer and table harnesses are unchanged, so their rows are from the earlier runs. The proofs found no fault in the RTL.
+In the head fault a completion behind the head of an ID pushes that head into the ready queue, and the walk waits on it for good. ``rob_safety`` sees the wrong ready bit three cycles after the completion. ``rob_progress`` sees it when a completed write has waited more than 7 cycles behind the stuck walk. With the earlier harness (8 link tags, 4 IDs) this fault was not found at depth 11. The ``a_take_done`` and ``a_gap_b`` rows were run on the present RTL with its output registers. The other reorder-buffer rows were run before the output registers were added, and so were the completer and table rows, which also predate ``port_en`` in the completer harness. None of them has been run again since. The proofs found no fault in the RTL.
 
 Limits
 ------
 
-The reorder-buffer and completer tasks are bounded, so they show nothing about traces longer than their depth (11, 13 and 10 cycles from reset). At those depths the reorder buffer returns its first responses on each channel, and a drain answer can already meet an owed request of its source (the fault above failed at step 6). A second walk along one ID is not reached by the order properties, and neither is a per-token bound on the wait for a response, so starvation of one ID by others is not covered. The ready-set property reaches further, because it fails as soon as a ready bit is set early. The reorder-buffer proofs use 4 link tags and IDs 1 and 2 only, so the lists together never hold more than 5 tokens, and the third and fourth IDs of the arbiter are never ready. That every slot is eventually freed is not proved either, only that it is freed at most once and never early. The data and attributes of the completer's responses are not checked beyond their type, tag and source. The proofs run at the sizes given above, where each gated group is a single bank.
+The reorder-buffer and completer tasks are bounded, so they show nothing about traces longer than their depth (11, 14 and 10 cycles from reset). At those depths the reorder buffer returns its first responses on each channel, and a drain answer can already meet an owed request of its source (the fault above failed at step 6). A second walk along one ID is not reached by the order properties, and neither is a per-token bound on the wait for a response, so starvation of one ID by others is not covered. The ready-set property reaches further, because it fails as soon as a ready bit is set early. The reorder-buffer proofs use 4 link tags and IDs 1 and 2 only, so the lists together never hold more than 5 tokens, and the third and fourth IDs of the arbiter are never ready. That every slot is eventually freed is not proved either, only that it is freed at most once and never early. The data and attributes of the completer's responses are not checked beyond their type, tag and source. The proofs run at the sizes given above, where each gated group is a single bank.
 
 Simulation
 ----------
@@ -403,9 +407,9 @@ The table below lists the runs of the targets that bind these checkers, with ``J
      - Verilator
      - 7 of 7
 
-The requester build binds the reorder-buffer checker as well, and its top-level targets were not run with the new properties. ``a_ready_head_done`` was added to the checker after the other rows were run, so only the two ``test_unit_rob`` rows include it.
+The requester build binds the reorder-buffer checker as well, and its top-level targets were not run with the new properties. ``a_ready_head_done`` was added to the checker after the other rows were run, so only the two ``test_unit_rob`` rows include it. Every row was run before the output registers and ``port_en`` were added. The reorder-buffer bench now has 22 tests and the completer bench 12, and their runs on the present RTL are not recorded on this page.
 
-The first bound we set for ``a_gap_r`` was 6 cycles, the same as for B, and it fired in the unit tests on the first read of every test. A read needs two more cycles through the beat stages and the output queue, so the bound is 8 for R. With the walk fault above applied to a copy, the unit tests failed 13 of 20, with the checker firing in every failed test. With the head fault applied to a copy, ``make test_unit_rob SIM=verilator`` failed its first test when ``a_ready_head_done`` fired at 39 ns. Verilator stops at the first failed assertion, so the other 19 tests did not run.
+The first bound we set for ``a_gap_r`` was 6 cycles, the same as for B, and it fired in the unit tests on the first read of every test. A read needs two more cycles through the beat stages and the output queue, so the bound was 8 for R. The output registers add one cycle to each channel, so the bounds are now 9 for R and 7 for B, in the harness and in the checker alike. The two fault runs in simulation were made before the output registers were added. With the walk fault above applied to a copy, the unit tests failed 13 of 20, with the checker firing in every failed test. With the head fault applied to a copy, ``make test_unit_rob SIM=verilator`` failed its first test when ``a_ready_head_done`` fired at 39 ns. Verilator stops at the first failed assertion, so the other 19 tests did not run.
 
 Running
 -------
