@@ -35,7 +35,9 @@ The testbench drives ``atl_requester_top`` from three sides and checks everythin
 
 We use the channel drivers of cocotbext-axi rather than its ``AxiMaster``, because the master matches responses to requests by ID itself, which would hide an ordering fault, and because it cannot issue the illegal bursts that the local completion test needs.
 
-Inputs are driven just after the rising edge and every port is sampled at the falling edge. A handshake seen at the falling edge is the one that happens on the next rising edge.
+Inputs are driven just after the rising edge and every port is sampled at the falling edge. A handshake seen at the falling edge is the one that happens on the next rising edge. The clock starts low, so its first rising edge already samples ``rst_n`` low and every output flop has a known value from then on.
+
+The bound checkers count on the registered reset too. A unit's reset copy has no value before the first reset reaches it, so the checkers of the table, the matcher, the timeout engine and the health manager stay disabled until they have seen their unit's reset low once. The checkers of the units that drive port flops (ingress, reorder buffer, link interface, registers and completer) are disabled instead while ``port_en`` is low, because ``port_en`` drops a valid without a handshake and the unit reset follows. Their own properties check that every port output is low in the cycle after ``port_en`` was low (for example ``a_no_valid_port_off`` in the reorder buffer).
 
 Scoreboard
 ----------
@@ -189,6 +191,24 @@ To hit a response and a timeout in the same cycle we do not need to see inside t
      - second-review cases 1, 3, 4, 5 and 6 (case 6 with RREADY high one cycle in four, which the timeout bound does not assume)
      - second review
 
+Two more modules run on the requester build. ``make test_due_fail`` runs the first two tests below and ``make test_drain_power`` the other two.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``test_due_fail_read``, ``test_due_fail_write``
+     - one 64 B read, or one 128 B write, to a silent destination, forced FAILED 600 cycles after issue, after its timeout has completed, and at every offset of a bisection across the cycle in which the force meets the timeout abort, with the four offsets on each side. Every run starts from reset and issues at the same cycle, so only the force moves. Prints ``due_fail <label>: ...`` with the last offset that completes with the destination abort and the first that completes with the timeout
+     - exactly one completion, with either the timeout code or the DEST_ABORT code and nothing else, and the counters, strikes, log records and quarantine that go with that code, the late response releasing the tag, and both outcomes seen around the meeting cycle
+   * - ``test_drain_low_power_slow_wake``
+     - START_DRAIN on a failed, idle destination while ``lp_req`` and ``lp_ack`` are high, with a link that takes twice the drain timeout (DRAIN_TIMEOUT 600 ticks) to drop ``lp_ack``
+     - ``lp_req`` falls within 100 cycles of START_DRAIN, the marker goes out after the wake-up, its answer ends the drain (HEALTHY, ``CNT_DRAIN_DONE`` 1, no timeout, no log record) and reads to the destination then succeed
+   * - ``test_drain_low_power_wake_within_timeout``
+     - the same with a wake-up of half the drain timeout
+     - the drain is answered and finishes
+
 ``make test_timeout``, ``make test_health`` and ``make test_review`` run the three modules, and ``make timeout_window`` and ``make fail_target`` the two targets. Results go to ``build/tb_health`` unless ``TB_HEALTH_BUILD`` says otherwise.
 
 Error log and drain answers
@@ -279,6 +299,75 @@ A third set of tests runs on ``atl_bridge_top`` as well. ``dv/tb/atl_bridge_env.
    * - ``test_idle_window`` (make ``idle_target``)
      - toggle coverage of the table, timer and reorder storage over 50,000 idle cycles after traffic
      - idle target
+
+Resets against the port rules
+-----------------------------
+
+``dv/tb/test_reset_ports.py`` checks resets of one cycle and longer against the edges that the interface specification gives in section Clock and reset, on both builds. ``make test_reset_ports`` runs its seven tests on each top (``test_reset_ports_requester`` and ``test_reset_ports_bridge``). Each test places a port monitor (``dv/tb/atl_port_monitor.py``) beside the usual scoreboard. It samples every port at the falling edge and numbers the edges as the specification does, with edge *n* the first to sample ``rst_n`` low and edge *m* the first to sample it high again. It fails the test on any of these:
+
+* A valid, ready or credit output, ``apb_pready``, ``irq``, ``tl_ready`` or ``lp_req`` that is not low in a cycle from edge *n* to edge *m* + 2. In the bridge the master's valids and readies are included.
+* ``s_axi_arready``, ``s_axi_awready`` or ``tl_ready`` that is not high right after edge *m* + 2. ``s_axi_wready`` is checked there when an AW was waiting, and ``apb_pready`` when an APB access waited through the reset.
+* An AXI, APB or link transfer that completes at an edge from *n* + 1 to *m* + 2.
+* A valid that falls without a handshake or a payload that changes while it waits. The block's R and B valids may drop only at edge *n*.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_reset_one_cycle_mid_traffic``, ``test_reset_two_cycles_mid_traffic``
+     - a reset of one and of two cycles with responses, inbound requests and, in the bridge, local memory answers in flight
+   * - ``test_reset_long_mid_traffic``
+     - a 50-cycle reset in mid-traffic, with the port rules checked through all of it
+   * - ``test_reset_around_the_fall``
+     - a three-cycle reset, three times, with an APB write to ``SESSION``, an AXI read and write, an inbound request and a response that complete at edge *n* - 1, at edge *n*, or are presented for edge *n* + 1. The first two are discarded by the reset (``SESSION`` reads 0 and the inbound request is never answered). The third set is held, taken at the first edge after the readies rise, and completed in the reset state
+   * - ``test_reset_first_cycle_after``
+     - AR, AW with its W beat, an APB write and a message on each VC presented as ``rst_n`` rises. AR, AW and the APB write complete at the first edge after the readies rise and W at that edge or the next. In the bridge the inbound request is answered, and in the requester it is dropped and counted. A request then waits for the session
+   * - ``test_reset_credits``
+     - credits in flight both ways at a four-cycle reset, then two credits per cycle per VC from the rise of ``tl_ready`` up to exactly the receive depth, then 1,200 64 B reads that must complete at 0.9 per cycle or better
+   * - ``test_reset_in_low_power``
+     - a reset with ``lp_req`` and ``lp_ack`` high. ``lp_req`` clears at once, nothing is sent while ``lp_ack`` stays high, and the four-phase order holds afterwards
+
+``make test_reset_local`` runs ``test_reset_with_local_memory`` (``dv/tb/test_reset_local.py``) on the bridge build. Reads and writes from every far source are outstanding at local memory when the block and local memory are reset together, as the specification requires of the integration. New requests on the same AXI IDs must then all be answered, and the port monitor must report nothing.
+
+Unit tests of the port flops
+----------------------------
+
+The testbenches of the ingress, the reorder buffer, the link interface and the completer drive ``port_en`` beside the unit reset, as ``atl_reset`` does at the top. The tests below check the output flops and the reset of each unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Test
+     - What it checks
+   * - ingress
+     - ``readies_full_rate_and_port_enable``
+     - one AR per cycle over 64 reads, one W beat per cycle across 16 four-beat writes with the first beat one cycle after the first AW, and ``port_en`` low for six cycles and for one in mid-traffic. No ready is high in a cycle after one with ``port_en`` low, the readies are back one cycle after it rises, and no request or beat is lost or repeated
+   * - reorder buffer
+     - ``test_backpressure_output_stage``
+     - random and patterned R and B ready. Every beat and every B is returned once and in order, and held while stalled
+   * - reorder buffer
+     - ``test_port_en_drop``
+     - ``port_en`` falls one or two cycles ahead of unit resets of 1, 2 and 5 cycles while R and B both show a response. The valids drop at the next edge and stay low through the reset, and an append in the first cycle after it is taken and gets tag 0
+   * - link interface
+     - ``test_credit_return_after_reset``
+     - resets of 1, 2 and 5 cycles, after which ``tl_ready`` rises after edge *m* + 2 and exactly the receive depth comes back as credit
+   * - link interface
+     - ``test_reset_pulse_mid_message``
+     - a one-cycle reset in the middle of a message leaves the TX valids low until ``tl_ready`` rises
+   * - link interface
+     - ``test_lp_req_across_reset``
+     - a reset in low power clears ``lp_req`` at once, and nothing is sent while ``lp_ack`` stays high
+   * - completer
+     - ``test_reset_pulse_in_flight``
+     - a one-cycle reset while local memory holds AR, AW and W drops them at once
+   * - completer
+     - ``test_read_full_rate``
+     - 64 B reads leave on AR one per cycle and R is taken as it comes, also under stalls
+   * - health manager
+     - ``test_drain_low_power``
+     - a drain started in low power is timed only once the link is up again, so a wake-up longer than the drain timeout still lets the answer in
 
 Cover points
 ------------
