@@ -131,7 +131,7 @@ These are the lines and branches that no test reached, with the stimulus that wo
    * - ``atl_link_pwr``, quiet counter saturated
      - More than 65,535 quiet cycles in the run state without entering low power.
    * - ``atl_ort``, ``abort_code`` arms for a PENDING entry and for a timeout abort
-     - The top-level tests check completions with NOT_SENT and READ_TIMEOUT, yet Verilator counts neither arm of this function as taken. We have not found out why.
+     - The top-level tests check completions with NOT_SENT and READ_TIMEOUT, yet Verilator counted neither arm as taken, because it gave no count to an arm that ended in a ``return``. The function has since been rewritten with a single exit. The figures above were measured before that change, so whether the arms now count is yet to be measured by ``make coverage``.
    * - ``atl_regs``, counter saturation and a ``HEALTH_THRESH`` write with one byte strobe
      - A counter driven past 2^32 - 1 (or preset near it), and APB writes to ``HEALTH_THRESH`` with PSTRB 4'b0001 and 4'b0010.
    * - ``atl_timeout_timebase``, an epoch of 0 ticks
