@@ -188,6 +188,13 @@ async def apb_write_at(env, setup_cycle, addr, data, log):
     dut.apb_psel.value = 0
     dut.apb_penable.value = 0
 
+    # The APB host drives PWRITE only for its writes, so a read after this one
+    # would be taken as a write unless the bus is left as the host leaves it
+    dut.apb_pwrite.value = 0
+    dut.apb_paddr.value = 0
+    dut.apb_pwdata.value = 0
+    dut.apb_pstrb.value = 0
+
 
 async def axi_probe_at(env, cycle, read_id, write_id, addr, data, log, hold=True):
     """AR and AW with its single W beat, first sampled at edge cycle + 1 and held until taken.
