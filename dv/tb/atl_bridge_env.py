@@ -616,6 +616,10 @@ class BridgeEnv(Env):
     async def watch(self):
         while True:
             await FallingEdge(self.dut.clk)
+            # The clock starts low, and the outputs have no value before the
+            # first rising edge has sampled rst_n
+            if self.cycle == 0:
+                continue
             if self.in_reset:
                 self.check_quiet_master()
                 continue
