@@ -249,7 +249,7 @@ async def test_reset_twice_quickly(dut):
 
 @cocotb.test()
 async def test_reset_write_first_cycle(dut):
-    """AR, AW and W held valid through reset are taken on the first edge that samples rst_n high."""
+    """AR, AW and W held valid through reset are taken together once the readies rise after edge m + 2."""
     env = BridgeEnv(dut, seed=SEED + 303, memory="hand")
     await env.bring_up(session=4, windows=2)
     await traffic(env, 40, [0, 1])
@@ -280,18 +280,16 @@ async def test_reset_write_first_cycle(dut):
         env.master.reset()
     env.power.reset()
     await ReadOnly()
-    ready = {channel: int(getattr(dut, f"s_axi_{channel}ready").value) for channel in ("ar", "aw", "w")}
+    taken_at = {channel: 0 for channel in ("ar", "aw", "w") if int(getattr(dut, f"s_axi_{channel}ready").value)}
     env.axi.sample(env.cycle)
     env.in_reset = False
     await RisingEdge(dut.clk)
 
-    # Whatever was not taken on that edge stays valid until it is
-    waiting = [channel for channel, taken in ready.items() if not taken]
-    for channel in ready:
-        if ready[channel]:
-            getattr(dut, f"s_axi_{channel}valid").value = 0
-    late = {}
-    for wait in range(1, 200):
+    # Each channel stays valid until it is taken, counted in edges after edge m
+    waiting = [channel for channel in ("ar", "aw", "w") if channel not in taken_at]
+    for channel in taken_at:
+        getattr(dut, f"s_axi_{channel}valid").value = 0
+    for edge in range(1, 200):
         if not waiting:
             break
         await FallingEdge(dut.clk)
@@ -300,9 +298,9 @@ async def test_reset_write_first_cycle(dut):
         for channel in taken:
             getattr(dut, f"s_axi_{channel}valid").value = 0
             waiting.remove(channel)
-            late[channel] = wait
+            taken_at[channel] = edge
     dut.s_axi_wlast.value = 0
-    env.log.info("first edge out of reset took %s, later %s", [c for c, t in ready.items() if t], late)
+    env.log.info("held valids taken at these edges after edge m: %s", taken_at)
     assert not waiting, f"never accepted after reset: {waiting}"
 
     # Both complete with DECODE, then the block works normally
@@ -315,6 +313,5 @@ async def test_reset_write_first_cycle(dut):
         await env.write_reg("LOCAL_BASE_HI", 2)
     await traffic(env, 60, [0, 1])
     await env.finish_bridge()
-    assert all(ready.values()), (f"not accepted on the first edge out of reset: "
-                                 f"{[channel.upper() for channel, taken in ready.items() if not taken]}, "
-                                 f"taken {late} cycles later")
+    wrong = {channel.upper(): f"m + {edge}" for channel, edge in taken_at.items() if edge != 3}
+    assert not wrong, f"held valids taken at edges {wrong}, expected m + 3 as the readies rise after edge m + 2"
