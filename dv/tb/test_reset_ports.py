@@ -534,7 +534,9 @@ async def test_reset_in_low_power(dut):
             await FallingEdge(dut.clk)
             if level(dut.lp_ack) == 1 and (level(dut.tl_tx_d_valid) or level(dut.tl_tx_h_valid)):
                 sent.append(env.cycle)
-            if level(dut.lp_ack) == 1 and level(dut.lp_req) == 1 and not env.in_reset and env.cycle > released:
+            # Only while the link layer holds lp_ack, because a normal entry later has both high too
+            if hold["ack"] and level(dut.lp_ack) == 1 and level(dut.lp_req) == 1 and not env.in_reset \
+                    and env.cycle > released:
                 raised.append(env.cycle)
 
     released = 1 << 60
@@ -545,13 +547,15 @@ async def test_reset_in_low_power(dut):
     released = env.cycle
     await setup(env, session=(env.session + 5) % 16)
 
-    # Requests wait while lp_ack is high
+    # Requests wait while lp_ack is high. The block allocates nothing until
+    # lp_ack has fallen, so some of them may still wait at AXI.
+    completed = env.axi.completed
     for index in range(8):
         env.axi.read(index, ((index % 4) << 30) + 0x40 * index, 0)
     if env.bridge:
         env.far.read(FAR_SOURCES[0], env.far.region(FAR_SOURCES[0]), 1)
     await env.cycles(400)
-    waiting = len(env.model.outstanding())
+    finished = env.axi.completed - completed
     hold["ack"] = False
     await traffic(env, 40)
     await env.finish_bridge()
@@ -559,5 +563,5 @@ async def test_reset_in_low_power(dut):
     assert in_low_power, "lp_req and lp_ack never both high before the reset"
     assert not sent, f"messages sent while lp_ack was high, first in cycle {sent[0]}"
     assert not raised, f"lp_req rose while lp_ack stayed high after the reset, cycle {raised[0]}"
-    assert waiting == 8, f"{waiting} of 8 reads still waiting while lp_ack was high, expected all"
+    assert finished == 0, f"{finished} of 8 reads completed while lp_ack was high, expected none"
     assert not monitor.errors, f"{len(monitor.errors)} port errors, first: {monitor.errors[0]}"
