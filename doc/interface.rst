@@ -26,7 +26,7 @@ The block registers ``rst_n`` before any unit sees it. In the cycles below, edge
    * - *m* + 2
      - The units leave reset together. ``s_axi_arready``, ``s_axi_awready``, ``s_axi_wready`` and ``tl_ready`` rise after this edge, and so does ``apb_pready`` for an access that is waiting. The outputs stay idle from edge *n* to edge *m* + 2 for a reset of any length.
 
-An access presented in the first cycle after ``rst_n`` rises waits for its ready and then completes normally, with the block in its reset state. An APB access that is still selected when the reset ends is answered as a new access. A link request waits in the table (pending, with its timer running) until software has written a session, and nothing is sent while ``lp_ack`` is high.
+An access presented in the first cycle after ``rst_n`` rises waits for its ready and then completes normally, with the block in its reset state. An APB access that is still selected when the reset ends is answered as a new access. A link request waits in the table (pending, with its timer running) until software has written a session. If ``lp_ack`` is still high when the reset ends, the block treats the link as leaving low power: it allocates no link request and sends nothing until ``lp_ack`` has fallen, so an AXI request can wait at its ready until then.
 
 In the bridge build the AXI slave of local memory must be reset together with the block, from the same ``rst_n``. Otherwise a response to a request that the completer issued before the reset could come back on an AXI ID that a new request uses, and would be taken for its answer. AXI requires the same of both ends of any channel.
 
@@ -404,7 +404,7 @@ A request that gets no local response within its local timeout is answered with 
 Low power
 ---------
 
-When no tag is pending, outstanding or quarantined, every queue is empty, no drain is in flight and the completer is idle, for IDLE_CYCLES consecutive cycles, the block raises ``lp_req``. IDLE_CYCLES = 0 keeps the block out of low power. The link layer raises ``lp_ack`` once it is in its low-power state. The handshake has four phases: ``lp_req`` falls only after ``lp_ack`` has risen, and nothing is sent until ``lp_ack`` has fallen again. Nothing is allocated or sent while ``lp_req`` is high. Any AXI request, RX beat, busy completer slot, drain in flight (such as one that software starts while ``lp_req`` is high) or waiting TX message makes the block drop ``lp_req``. The link layer can also leave on its own by dropping ``lp_ack``, after which ``lp_req`` falls too. An inbound request that arrives in any cycle of the handshake is answered once ``lp_ack`` has fallen.
+When no tag is pending, outstanding or quarantined, every queue is empty, no drain is in flight and the completer is idle, for IDLE_CYCLES consecutive cycles, the block raises ``lp_req``. IDLE_CYCLES = 0 keeps the block out of low power. The link layer raises ``lp_ack`` once it is in its low-power state. The handshake has four phases: ``lp_req`` falls only after ``lp_ack`` has risen, and nothing is sent until ``lp_ack`` has fallen again. Nothing is allocated or sent from the rise of ``lp_req`` until ``lp_ack`` has fallen again. Any AXI request, RX beat, busy completer slot, drain in flight (such as one that software starts while ``lp_req`` is high) or waiting TX message makes the block drop ``lp_req``. The link layer can also leave on its own by dropping ``lp_ack``, after which ``lp_req`` falls too. An inbound request that arrives in any cycle of the handshake is answered once ``lp_ack`` has fallen.
 
 Where requests meet
 -------------------
