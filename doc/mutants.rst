@@ -115,17 +115,16 @@ The table below was measured with ``make mutants MUTANT_JOBS=3`` (``SIM`` and
 ``SEED`` at their defaults, so the unit tests ran on the simulator named in
 ``tools/`` and the table tests on Verilator). It ended with::
 
-    24 killed, 1 equivalent, 1 survived (1 waived), 0 no-build, 0 timeout, 0 gone, 4 not run
-    26 passed, 4 failed
+    28 killed, 1 equivalent, 1 survived (1 waived), 0 no-build, 0 timeout, 0 gone, 0 not run
+    30 passed, 0 failed
 
-The four register rows (m27 to m30) were not run. Their test, ``test_regs``,
-runs the bridge build, and on the unmodified copy two of its three tests
-failed because the bridge testbench's check of a quiet local-memory master
-read an unknown valid before the output flops had sampled reset. The run
-therefore fails, as every check that cannot run does, until ``test_regs``
-passes again and the register rows are run (``make mutants
-MUTANT_UNITS=regs``). The m20 proof ran and passed, and the waiver of m15 was
-checked against the changed health manager and still holds.
+An earlier run of the same table could not run the four register rows,
+because ``test_regs`` failed on the unmodified copy while the bridge
+testbench read the local-memory master's valids before the output flops had
+sampled reset. Once the testbench waited for the first clock edge, the whole
+table was run again and gave the result above. The m20 proof ran and passed,
+and the waiver of m15 was checked against the changed health manager and
+still holds.
 
 .. list-table::
    :header-rows: 1
@@ -238,23 +237,23 @@ checked against the changed health manager and still holds.
    * - m27
      - regs
      - data
-     - not run
-     - ``test_regs`` fails unmodified
+     - killed
+     - ``test_regs`` (``test_regs_interrupts``)
    * - m28
      - regs
      - control
-     - not run
-     - ``test_regs`` fails unmodified
+     - killed
+     - ``test_regs`` (``test_regs_access``)
    * - m29
      - regs
      - control
-     - not run
-     - ``test_regs`` fails unmodified
+     - killed
+     - ``test_regs`` (``test_regs_access``)
    * - m30
      - regs
      - control
-     - not run
-     - ``test_regs`` fails unmodified
+     - killed
+     - ``test_regs`` (``test_regs_interrupts``)
    * - m31
      - ort
      - data
