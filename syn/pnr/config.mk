@@ -27,12 +27,14 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
-export CORE_UTILIZATION ?= 45
+#
+# A sparse core leaves the rows room for hold buffers and keeps global routing
+# under capacity. The macros block M1 to M4 and have their pins on one side,
+# so the halo keeps a channel of cells and wires in front of those pins.
+export CORE_UTILIZATION ?= 35
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+export PLACE_DENSITY ?= 0.45
+export MACRO_PLACE_HALO ?= 4 4
 
-# rst_n gets its input delays only once placement has buffered it
-export PRE_CTS_TCL = $(PNR_DIR)time_reset.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl

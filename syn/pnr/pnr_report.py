@@ -9,6 +9,9 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 SLACK_ROW = re.compile(r"^\S+\s+\(\S+\)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+(-?[\d.]+)\s+\((MET|VIOLATED)\)\s*$")
+PORT_ROW = re.compile(r"^(\S+) (input|output|inout)$")
+PORT_LIST = re.compile(r"\[get_ports (?:\{([^}]*)\}|(\S+?))\]")
+DELAY_KINDS = {"set_input_delay": "input", "set_output_delay": "output"}
 
 
 class ReportError(Exception):
@@ -36,6 +39,58 @@ def unrouted_nets(path):
     return int(match.group(1))
 
 
+def ports(path):
+    directions = {}
+    for line in read_text(path).splitlines():
+        match = PORT_ROW.match(line.strip())
+        if not match:
+            raise ReportError(f"cannot read port line {line!r} in {path}")
+        directions[match.group(1)] = match.group(2)
+    if not directions:
+        raise ReportError(f"no ports in {path}")
+    return directions
+
+
+def port_delays(path):
+    """Return the clock ports and a set of (port, input or output, min or max)."""
+    clock_ports = set()
+    delays = set()
+    for line in read_text(path).splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "create_clock":
+            for match in PORT_LIST.finditer(line):
+                clock_ports.update((match.group(1) or match.group(2)).split())
+            continue
+        kind = DELAY_KINDS.get(words[0])
+        if kind is None:
+            continue
+        names = [name for match in PORT_LIST.finditer(line)
+                 for name in (match.group(1) or match.group(2)).split()]
+        if not names:
+            raise ReportError(f"no port in delay line {line!r} of {path}")
+        bounds = [bound for bound in ("min", "max") if f"-{bound}" in words] or ["min", "max"]
+        delays.update((name, kind, bound) for name in names for bound in bounds)
+    if not delays:
+        raise ReportError(f"no port delays in {path}")
+    return clock_ports, delays
+
+
+def ports_missing_delays(port_list, delay_file):
+    clock_ports, delays = port_delays(delay_file)
+    missing = []
+    for name, direction in sorted(ports(port_list).items()):
+        if name in clock_ports:
+            continue
+        kinds = ("input", "output") if direction == "inout" else (direction,)
+        for kind in kinds:
+            for bound in ("min", "max"):
+                if (name, kind, bound) not in delays:
+                    missing.append(f"{name} ({bound} {kind} delay)")
+    return missing
+
+
 def metric(path, key):
     try:
         value = json.loads(read_text(path))[key]
@@ -61,6 +116,13 @@ def main():
                 rows.append((f"{check} slack {corner} (ps)", f"{slack:.1f}"))
                 if slack < 0:
                     failures.append(f"negative {check} slack at {corner}")
+
+        missing = ports_missing_delays(args.reports / "atl_ports.rpt",
+                                       args.reports / "atl_port_delays.sdc")
+        rows.append(("port delays missing", str(len(missing))))
+        if missing:
+            failures.append("ports without a min or max delay: " + ", ".join(missing[:10])
+                            + (f" and {len(missing) - 10} more" if len(missing) > 10 else ""))
 
         drc = metric(args.logs / "5_2_route.json", "detailedroute__route__drc_errors")
         unrouted = unrouted_nets(args.reports / "atl_unrouted.rpt")

@@ -27,3 +27,14 @@ foreach net [[ord::get_db_block] getNets] {
 set channel [open $::env(REPORTS_DIR)/atl_unrouted.rpt w]
 puts $channel "unrouted nets: $unrouted"
 close $channel
+
+# Ports and their delays
+#
+# The timer writes its port delays back out as constraints, and the report
+# script pairs them with this list of ports.
+set channel [open $::env(REPORTS_DIR)/atl_ports.rpt w]
+foreach port [get_ports *] {
+  puts $channel "[get_name $port] [get_property $port direction]"
+}
+close $channel
+write_sdc $::env(REPORTS_DIR)/atl_port_delays.sdc
