@@ -1,7 +1,7 @@
 # Layout: OpenROAD-flow-scripts from $(FLOW_HOME), run on laypnr
 
 LAYPNR_EXE := $(shell command -v $(LAYPNR))
-PNR_CORES ?= 4
+PNR_CORES ?= $(shell nproc)
 PNR_CONFIG := $(ROOT)/syn/pnr/config.mk
 
 # The virtual clock of the port delays follows the arrival of the clock tree.
