@@ -396,10 +396,10 @@ and then checks the finished layout. The tool that runs the flow is named in
 ``tools/README.rst``. The target runs outside CI.
 
 We lay out the full sizes rather than reduce the parameters or split the
-design by units. The requester build (410,945 cells and 127 macros) went
-from netlist to a clock tree in about 25 minutes on a shared machine, so a
-whole build fits in one run. The sizes are localparams of ``atl_pkg``, so a
-reduced layout would need its own package.
+design by units. The requester build (about 500,000 cells once placed, and
+127 macros) goes from netlist to global routing in 10 to 30 minutes on eight
+threads of a shared machine, so a whole build fits in one run. The sizes are
+localparams of ``atl_pkg``, so a reduced layout would need its own package.
 
 Each run starts from an empty folder ``build/pnr/<build>``. The routed
 netlist is copied to ``build/pnr/<build>/<top>.v``, which the Makefile names
@@ -430,19 +430,35 @@ Settings
    * - ``GDS_ALLOW_EMPTY``
      - ``fake.*``
      - The platform has abstracts of these macros but no GDS.
-   * - ``MACRO_PLACE_HALO``
-     - 2 um by 2 um
-     - The macros are small (none is over 8.4 um wide or 42 um tall). With the
-       platform's 10 um halo, the 127 macros of the requester build would
-       keep about 140,000 um² free of cells if no halos overlapped, against
-       a core of 178,600 um².
    * - ``CORE_UTILIZATION``
-     - 45 %
-     - This gives a core of about 427 um square for the requester build,
-       with room for the hold buffers and the clock tree.
+     - 35 %
+     - A core of about 481 um square for the requester build. At 45 % hold
+       repair found the rows too full for 920 of its fixes.
    * - ``PLACE_DENSITY``
-     - 0.60
-     - The platform's value.
+     - 0.55
+     - Counted with the padding below, so cells fill about 38 % of the
+       rows locally, which leaves room for hold buffers next to their ends.
+   * - ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``
+     - 2
+     - Spreads small cells, such as the inverters and and-or gates of wide
+       selects, more than large ones.
+   * - ``GLOBAL_PLACEMENT_ARGS``
+     - ``-routability_target_rc_metric 0.8``
+       ``-routability_max_inflation_ratio 5``
+     - Global placement swells cells until the busiest 1 % of the routing
+       grid is at 80 % of its capacity, rather than 100 %. Without this the
+       wide selects leave one hot spot of about 40 um square that global
+       routing cannot clear, whatever the density.
+   * - ``MACRO_PLACE_HALO``
+     - 4 um by 4 um
+     - The macros block M1 to M4 and have their pins on one side. The macro
+       placer puts them along the core edges, back to back in pairs, so the
+       halo is the channel in front of each pin side (4 um, or about 4.9 um
+       between two pin sides that face each other).
+   * - ``NUM_CORES``
+     - every core (``nproc``)
+     - Most steps after placement use them. Global placement and the clock
+       tree still run close to one thread.
 
 Note that each macro has a single Liberty file, so the macros have the same
 timing at both corners.
@@ -451,105 +467,183 @@ Constraints
 ~~~~~~~~~~~
 
 The layout keeps the budgets of synthesis: a 3,000 ps clock on ``clk``, and
-on every other port a max delay of 1,200 ps and a min delay of 0. Two things
-differ from ``syn/atl.sdc``.
+on every other port, ``rst_n`` included, a max delay of 1,200 ps and a min
+delay of 0. ``rst_n`` is timed from the start like any other input, because
+it now loads only the reset register at the top.
 
-The port delays are given on a virtual clock, ``clk_ports``, with the period
-of ``clk``. A hook after the floorplan has the router align its latency with
+The one difference from ``syn/atl.sdc`` is the clock of the port delays.
+They are given on a virtual clock, ``clk_ports``, with the period of
+``clk``. A hook after the floorplan has the router align its latency with
 the arrival of our clock tree from then on (the early latency with the
 soonest arrival at a register), as if the neighbours' flops were on a tree
-like ours. The hook lives in ``tools/``, because the command is the
-router's own. Against an ideal clock
-every input path carries the whole insertion delay of the tree (about 620 ps
-in the requester build) as a hold miss, which hold buffers cannot repair.
-
-The constraints create each clock only if it is not there yet, because the
-flow reads the file again (see below) and a new clock would drop the
-alignment.
-
-``rst_n`` is left untimed until its port and the cells on it are placed.
-Before then the flow has taken the reset tree apart, and timing one net with
-thousands of loads would only steer placement at it. A hook
-(``syn/pnr/time_reset.tcl``) reads the constraints again before the clock
-tree is built, so from then on ``rst_n`` has the same budget as every other
-input.
+like ours. The hook lives in ``tools/``, because the command is the router's
+own. Against an ideal clock every input path carries the whole insertion
+delay of the tree (about 520 to 620 ps in the requester build) as a hold
+miss, and every output loses it from its setup budget.
 
 Sign-off check
 ~~~~~~~~~~~~~~
 
 After extraction a second hook (``syn/pnr/signoff.tcl``) writes the worst
-setup and hold end at each corner and counts the signal nets with two or
-more pins and no wire. ``syn/pnr/pnr_report.py`` reads these reports and the
-router's DRC count and prints the figures. A layout passes when every net is
-routed, the router leaves no DRC violation, and neither corner has negative
-setup or hold slack. The script fails on a missing report or a value it
-cannot read, and ``make pnr`` fails with it.
+setup and hold end at each corner, counts the signal nets with two or more
+pins and no wire, lists every port with its direction, and has the timer
+write its constraints back out. ``syn/pnr/pnr_report.py`` reads these
+reports and the router's DRC count and prints the figures. A layout passes
+when every net is routed, the router leaves no DRC violation, neither corner
+has negative setup or hold slack, and every port except the clock has both a
+min and a max delay of its own direction (input delays on inputs, output
+delays on outputs). The script fails on a missing report or a value or
+constraint line it cannot read, and ``make pnr`` fails with it.
 
 Results
 ~~~~~~~
 
-No layout has been routed yet, so there are no sign-off figures. The
-requester build went through placement and the clock tree with the flow and
-settings of ``make pnr`` in two tries (the flow was resumed at the clock tree
-by hand after a hook was fixed), and the figures below are those after the clock tree and its
-repair, timed with estimated parasitics (worst over both corners). The
-bridge build (526,567 cells) was placed once, through detailed placement,
-and has no clock tree yet.
+No layout has been routed yet, so there are no sign-off figures. We tried
+three floorplans on the requester build, all on the netlist of the RTL
+before the reset was registered at the top. That netlist still has paths
+from ``rst_n`` to the readies and credits and a path from ``s_axi_awvalid``
+to ``s_axi_wready``, so its worst setup and hold ends are ports that the
+current RTL drives from flops. We judged the floorplans by the overflow of
+global routing, the room that hold repair found, and the paths between
+registers.
 
 .. list-table::
    :header-rows: 1
 
-   * - Build
-     - Ports timed against
-     - Setup WNS (ps)
-     - Setup failing ends
-     - Hold WNS (ps)
-     - Hold failing ends
-   * - requester
-     - the ideal ``clk``
-     - +52
+   * - Run
+     - A
+     - B
+     - C
+   * - ``PLACE_DENSITY``
+     - 0.45
+     - 0.55
+     - 0.55
+   * - ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``
      - 0
-     - -616.6
-     - 11,656 before repair, worst not moved
-   * - requester
-     - ``clk_ports`` aligned with the tree
-     - -234.9
-     - 44
-     - -163.0
-     - 529
+     - 2
+     - 2
+   * - ``GLOBAL_PLACEMENT_ARGS``
+     - none
+     - none
+     - ``-routability_target_rc_metric 0.8``
+       ``-routability_max_inflation_ratio 5``
+   * - Cells after placement
+     - 501,413
+     - 500,700
+     - 501,382
+   * - Cells after the clock tree (hold buffers)
+     - 529,953 (28,281)
+     - 532,687 (30,797)
+     - 557,163 (53,843)
+   * - Utilisation after the clock tree
+     - 38.4 %
+     - 38.6 %
+     - 39.6 %
+   * - Hold fixes short of room
+     - 156
+     - 0
+     - 0
+   * - Register to register after the clock tree, setup and hold (ps)
+     - +305.3, +16.9
+     - +232.8, +11.1
+     - +434.1, +1.2
+   * - Worst setup and hold after the clock tree (ps)
+     - -189.3, -119.6
+     - -76.4, -164.2
+     - -277.5, -309.6
+   * - Global routing overflow (tracks on gcell edges)
+     - 1,506 on 1,468
+     - 2,077 on 2,012
+     - 170 on 167
+   * - Tightest gcell against what detailed routing can fill
+     - 108 %
+     - 109 %
+     - 105 %
+   * - Wire length after global routing (m)
+     - 5.71
+     - 6.08
+     - 6.27
+   * - Peak memory of one step (GB)
+     - 4.8
+     - 4.9
+     - 5.5
 
-In the second try the tree reached the registers at 451 to 568 ps, and the
-router gave ``clk_ports`` an early latency of 281 ps and a late one of
-569 ps. The worst setup ends are the APB read outputs (``apb_prdata``),
-which have only 600 ps of logic between the port budgets, as in synthesis.
-The worst hold ends are ``apb_pready`` and ``apb_pslverr``. Hold repair
-reported that the rows were too full where 920 of its fixes wanted cells,
-and the room it made cost 24 ps of setup. A lower ``PLACE_DENSITY`` or
-``CORE_UTILIZATION`` is the next setting to try.
+Every run used a core of 35 % (481 um square) and 4 um halos. The slacks
+are the worst over both corners with estimated parasitics. The worst ends
+after the clock tree are all ports of the old netlist (``tl_tx_h_valid``,
+``tl_rx_credit_vc1[1]`` and ``s_axi_wready``). After global routing and its
+repair, run B had five setup ends failing (worst -19.8 ps) and two hold ends
+(``s_axi_wready``, worst -255.6 ps), all of them such ports.
 
-The second try went on through global routing, which ended with an overflow
-of 484 tracks on 472 gcell edges (0.4% of the die over capacity). Repair
-after global routing left hold at -230.2 ps and setup at -304.2 ps, again at
-the APB ports, and the run was stopped before detailed routing.
+In every run the overflow sat almost wholly in one area about 40 um square
+(1,198 of 1,506 tracks in run A and 1,674 of 2,077 in run B), filled with
+about a thousand ``OA332x1`` and several hundred small and-or gates and
+inverters of a wide select. Spreading the cells more (run A against the
+earlier 45 % core and density of 0.60, which gave 484 tracks) or padding them
+(run B) did not clear it. The gcells over capacity still had free tracks,
+because global routing keeps 25 % of every layer in reserve. Run C asks
+global placement to swell the cells of crowded areas until the busiest 1 %
+of the grid is at 80 % of capacity. That took the overflow down to 170
+tracks, and the share of the die above capacity from 0.8 % to under 0.1 %.
+What is left lies in the bands of macros at the core edges, mostly on M6
+above them.
 
-Macro placement took about 3 minutes, global placement 9 and the clock tree
-with its repair 11 for the requester build, on four threads of a shared
-machine.
+The lower density did what it was meant to for hold. At 45 % and 0.60 hold
+repair had found the rows too full for 920 fixes, in run A for 156, and in
+run B for none. After global routing run B had only the two port ends above
+failing hold.
 
-These tries used the netlist of an earlier RTL. The APB outputs have since
-been registered, so ``apb_prdata``, ``apb_pready`` and ``apb_pslverr`` no
-longer have a path from an input port, but the layout has not been run
-again.
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Run A (min:s)
+     - Run B (min:s)
+     - Run C (min:s)
+   * - Floorplan, macro placement, taps and power grid
+     - 1:34
+     - 0:37
+     - 0:34
+   * - Global placement (with the pins)
+     - 10:51
+     - 1:59
+     - 2:05
+   * - Repair after placement and detailed placement
+     - 3:23
+     - 0:56
+     - 0:54
+   * - Clock tree and its repair
+     - 13:02
+     - 5:10
+     - 14:34
+   * - Global routing, first pass
+     - 0:35
+     - 0:16
+     - 0:24
+
+The machine was shared and heavily loaded during runs A and C, which is why
+the same steps took two to five times as long as in run B. The clock tree
+step is mostly setup and hold repair. No step used more than 5.5 GB.
+
+The spread cells cost clock tree and hold buffers. The tree reached the
+registers at 516 to 623 ps in run A and at 731 to 831 ps in run C, and hold
+repair added 53,843 buffers in run C against 28,281 in run A. Paths between
+registers still met setup and hold in every run after the clock tree, with
+the least hold margin (+1.2 ps in run C) at the write ports of the read data
+macros. Note that run C also showed an input path failing setup by 34.4 ps
+after the clock tree (``s_axi_rready`` to ``u_rob.inflight_q``), and such
+paths from inputs to registers remain in the current RTL.
 
 What was run and what was not
 -----------------------------
 
 Synthesis and timing of both builds at the slow corner were run with
 ``make synth`` on the current RTL, and the figures above come from that run.
-The layout (``make pnr``) was tried twice on the requester build, which
-reached global routing and missed setup and hold, and once on the bridge
-build, which was placed only. Neither build was detail-routed, so no routed
-netlist exists and the fast corner has been timed only in those tries.
+The layout flow was taken to global routing on the requester build in the
+earlier tries and in the three floorplan runs above, all on the netlist of
+the RTL before the reset was registered at the top, and the bridge build was
+placed once. Neither build was detail-routed, so no routed netlist exists,
+and ``make pnr`` has not been run on the current RTL.
 ``make equiv_requester`` ended with a difference that is not yet
 explained, and ``make equiv_bridge`` was not run. The netlist simulation
 results are given in the section on equivalence and netlist simulation.
