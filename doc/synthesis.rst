@@ -446,9 +446,9 @@ Settings
      - ``-routability_target_rc_metric 0.8``
        ``-routability_max_inflation_ratio 5``
      - Global placement swells cells until the busiest 1 % of the routing
-       grid is at 80 % of its capacity, rather than 100 %. Without this the
-       wide selects leave one hot spot of about 40 um square that global
-       routing cannot clear, whatever the density.
+       grid is at 80 % of its capacity, rather than 100 %. Without this a
+       wide select leaves one hot spot about 40 um square that global
+       routing could not clear at any density we tried.
    * - ``MACRO_PLACE_HALO``
      - 4 um by 4 um
      - The macros block M1 to M4 and have their pins on one side. The macro
