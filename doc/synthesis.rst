@@ -593,6 +593,12 @@ repair had found the rows too full for 920 fixes, in run A for 156, and in
 run B for none. After global routing run B had only the two port ends above
 failing hold.
 
+A fourth run took run C's settings with 6 um halos and a routing target of
+70 %, to widen the channels at the macro bands. The wider halos left 162,459
+um² of rows against 185,509 um² with 4 um halos, and hold repair after the
+clock tree found the rows too full for 451 fixes. We stopped that run before
+global routing and keep 4 um halos.
+
 .. list-table::
    :header-rows: 1
 
