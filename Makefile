@@ -54,17 +54,21 @@ $(addprefix synth_,$(BUILDS)): synth_%:
 	$(call synth,$(TOP_$*),$(FLIST_$*),$(BUILD)/synth/$*)
 
 # Layout of each build from its synthesized netlist, outside CI, then the
-# routed netlist checked against the RTL and the synthesized one simulated.
-# The routed netlist of a build is PNR_NETLIST_<build>.
-.PHONY: pnr $(addprefix pnr_,$(BUILDS))
+# routed netlist checked against the RTL and simulated. The routed netlist of
+# a build is PNR_NETLIST_<build>. layout_<build> runs the layout alone on the
+# netlist that synthesis left.
+.PHONY: pnr $(addprefix pnr_,$(BUILDS)) $(addprefix layout_,$(BUILDS))
 pnr: $(addprefix pnr_,$(BUILDS))
 
 $(foreach build,$(BUILDS),$(eval PNR_NETLIST_$(build) := $(BUILD)/pnr/$(build)/$(TOP_$(build)).v))
 
-$(addprefix pnr_,$(BUILDS)): pnr_%: synth_%
+$(addprefix layout_,$(BUILDS)): layout_%:
 	$(call pnr,$*,$(TOP_$*),$(BUILD)/synth/$*/$(TOP_$*).v,$(BUILD)/pnr/$*)
+
+$(addprefix pnr_,$(BUILDS)): pnr_%: synth_%
+	$(MAKE) --no-print-directory layout_$*
 	$(MAKE) --no-print-directory equiv_$* NETLIST_$*=$(PNR_NETLIST_$*)
-	$(MAKE) --no-print-directory gls_$*
+	$(MAKE) --no-print-directory gls_$* NETLIST_$*=$(PNR_NETLIST_$*)
 
 # Netlist sign-off of each build: equivalence with the RTL, then the netlist
 # simulated from X through reset and traffic. Both take the netlist of make
