@@ -11,12 +11,6 @@ EQCHECK_RESET_CYCLES ?= 4
 # its own folder and paths through links, so the job runs in the real folder
 # with its inputs one level down. Only exit 0 passes.
 #
-# Synthesis removes macros whose read data nothing uses, and eqcheck cannot
-# pair a macro of the reference that the netlist lacks. unread_boxes.py takes
-# such macros out of the reference and drives their read data with x, which
-# golden_x: free makes stand for every value, so the proof also shows that
-# nothing reads them. Stages that still hold them leave the ladder.
-#
 # Both designs are held in reset (rst_n low) for EQCHECK_RESET_CYCLES ticks
 # before they are compared, so a pass covers the states reachable from reset
 # and says nothing of other power-up states.
@@ -26,8 +20,8 @@ define equivalence
 	  { echo "no reference or stages in $(BUILD)/synth/$(1): run make synth_$(1)"; exit 1; }
 	@rm -rf $(BUILD)/eqcheck/$(1); mkdir -p $(BUILD)/eqcheck/$(1)/in
 	cp "$(3)" $(BUILD)/eqcheck/$(1)/in/net.v
-	$(PYTHON) $(ROOT)/tools/unread_boxes.py $(BUILD)/synth/$(1)/ref.v $(BUILD)/eqcheck/$(1)/in/net.v \
-	  $(BUILD)/synth/$(1)/stages $(BUILD)/eqcheck/$(1)/in
+	cp $(BUILD)/synth/$(1)/ref.v $(BUILD)/synth/$(1)/ref.v.boxes $(BUILD)/eqcheck/$(1)/in/
+	cp -r $(BUILD)/synth/$(1)/stages $(BUILD)/eqcheck/$(1)/in/stages
 	@{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
