@@ -27,8 +27,6 @@ Missed targets and steps not run
      - Not passed. With ``rst_n`` named as the reset, ``make equiv_requester`` reported one difference, at ``wdata_in[63]`` of the first ``u_ort.u_ctx`` macro tile in the first cycle after reset (2,069 s, 8.2 GB). The checker marked its counterexample as incomplete and it has not been replayed in simulation, so it is not known whether the netlist is wrong or the reference leaves that write data open while the tile is not written. Earlier runs without the reset gave no answer within 2,100 s. ``make equiv_bridge`` was not run, because one run needs about 9 GB and the requester has not passed. The netlist simulation of both builds passes (``make gls_requester``, ``make gls_bridge``).
    * - Hold timing and the fast corner
      - Only the layout attempts above timed hold and the fast corner. No complete layout has met them.
-   * - Paths from ``rst_n`` to output ports
-     - ``rst_n`` reaches ``apb_pready``, the AXI slave readies, ``tl_ready``, the TX valids and the RX credit returns (and ``m_axi_rready``, ``m_axi_bready`` in the bridge) through one gate, because no port may accept a transfer in reset. With a minimum port delay of 0 these carry the hold risk that the APB outputs had in layout. Registering the reset inside the block would remove them.
    * - ``.ci/run`` time
      - The aim is about half an hour. ``.ci/run`` took 37 minutes (2,219 s) on 8 cores while two netlist simulations shared the machine. ``idle_target`` sets that time, because it runs its eight simulations (two builds, two seeds, before and after the idle window) one after another, 34 minutes in all. Running them in parallel would bring it near the next longest targets, the coverage model of the bridge build (19 minutes to compile) and ``perf_bridge`` (11 minutes).
 
@@ -44,24 +42,14 @@ Weaknesses
      - The worst slack by ideal clocks in ``make synth`` moves by a few hundred picoseconds between runs, with the sizing that synthesis leaves on large nets before repair. One bridge run missed by 400.2 ps from ``u_ingress.u_pipe.s3`` through the allocation-time health lookup, and one requester run by 444 ps on ``rst_n`` paths into the table's state banks. The figures in the synthesis results come from the last run.
    * - Allocation held for a queued log record
      - When a tag whose error log record waits for its context goes back into the free list, the table offers no tag until that record has read its context. The wait is at most LOG_WAIT_LIMIT + 2 cycles per record, and while records wait under a steady stream of response headers the matcher takes 16 beats in 17 cycles.
-   * - Codes of requests due when their destination fails
-     - A request that is already due for timeout when its destination fails completes with either the timeout code or the destination-abort code. The specification allows both, but no directed test covers the meeting.
-   * - Drain timer in low power
-     - A drain started while ``lp_req`` and ``lp_ack`` are high runs its timer while the link wakes up, so a slow wake-up can time the drain out before its marker is sent.
    * - Free-tag count after a drain
      - TAG_COUNT's free count lags the release of a large drain by a few hundred cycles while the release queue pushes tags into the free list.
-   * - Synthesis lint warnings on gated banks
-     - Synthesis lint treats ``atl_clock_gate`` as a black box and then warns (278 times) that registers on a gated clock read registers of the same edge. Both simulators model the latch-based gate, the unit tests compare every gated bank with a model cycle by cycle, and the synthesized netlists with the library's clock gates pass a traffic test (``make gls_requester``, ``make gls_bridge``), but the warning is not silenced.
    * - Formal proofs of the reorder buffer and the completer
-     - ``rob_safety`` and ``rob_progress`` are bounded at 11 and 13 cycles and ``completer_drain`` at 10. abc pdr did not finish and k-induction failed its induction step for lack of invariants over the lists, the walk and the output queues. The reorder-buffer harness uses 4 link tags and IDs 1 and 2 only. That every completer slot is eventually freed, and that one ID cannot starve another in the reorder buffer, are not proved.
+     - ``rob_safety`` and ``rob_progress`` are bounded at 11 and 14 cycles and ``completer_drain`` at 10. abc pdr did not finish and k-induction failed its induction step for lack of invariants over the lists, the walk and the output queues. The reorder-buffer harness uses 4 link tags and IDs 1 and 2 only. That every completer slot is eventually freed, and that one ID cannot starve another in the reorder buffer, are not proved.
    * - Formal clock-gate checks
      - The gate-enable proofs model ``atl_clock_gate`` as a wire and run at sizes where each gated unit has a single bank, so an enable that picks the wrong bank would not be found. The completer timer's gates are not checked.
-   * - Murphi pipeline model
-     - The pipeline model of the sweep does not include the timeout engine's write register and mark stage, which the unit tests cover cycle by cycle.
    * - Coverage scope
-     - ``make coverage`` leaves out ``perf``, ``perf_bridge``, ``timeout_window`` and ``idle_target``, which run only in ``make test``. Verilator counts the PENDING and timeout arms of the table's abort code as never taken, although the top-level tests check NOT_SENT and READ_TIMEOUT completions.
-   * - Unread receive-queue tiles
-     - The requester build's VC 0 receive queue instantiates 30 macro tiles that synthesis removes because nothing reads them, and both builds have 4 such tiles in VC 1. The equivalence check has to take them out of the reference. Sizing the queue to the fields each build reads would remove them.
+     - ``make coverage`` leaves out ``perf``, ``perf_bridge``, ``timeout_window`` and ``idle_target``, which run only in ``make test``.
    * - Macro timing at the fast corner
      - The macros have one Liberty file each, so both layout corners use the same macro timing.
    * - Far-node reference after a reset
