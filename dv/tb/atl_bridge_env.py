@@ -392,7 +392,12 @@ class LocalMemory:
         take = {"ar": False, "aw": False, "w": False, "r": False, "b": False}
         while True:
             await RisingEdge(dut.clk)
-            if self.env.in_reset:
+
+            # Reset from the rst_n of the block, sampled at this edge. The
+            # environment's reset flag is set only after the first reset edge,
+            # so a one-cycle pulse would never reach local memory through it.
+            in_reset = str(dut.rst_n.value) != "1"
+            if in_reset:
                 self.reset()
                 take = dict.fromkeys(take, False)
             if take["r"]:
@@ -407,7 +412,7 @@ class LocalMemory:
                 self.b_current = None
 
             for name in ("arready", "awready", "wready"):
-                getattr(dut, f"m_axi_{name}").value = int(not self.env.in_reset and self.rng.random() < self.ready)
+                getattr(dut, f"m_axi_{name}").value = int(not in_reset and self.rng.random() < self.ready)
 
             if self.r_current is None:
                 ready = [item for item in self.reads if item[0] <= self.env.cycle and self.head_of(item, self.reads)]
@@ -438,7 +443,7 @@ class LocalMemory:
 
             await FallingEdge(dut.clk)
             take = dict.fromkeys(take, False)
-            if self.env.in_reset:
+            if in_reset:
                 continue
             if int(dut.m_axi_arvalid.value) and int(dut.m_axi_arready.value):
                 addr = int(dut.m_axi_araddr.value)
