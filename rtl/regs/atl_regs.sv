@@ -197,7 +197,15 @@ module atl_regs #(
   logic        write_fire;
   logic [17:0] write_strobed;
 
-  assign addr = {apb_paddr[11:2], 2'b00};
+  // The address is taken in every selected cycle, so the decode starts from a
+  // flop in the first access cycle. It has no reset and also loads in reset,
+  // because an access held across a reset is decoded as new when the reset ends.
+  always_ff @(posedge clk) begin
+    if (apb_psel) begin
+      addr <= {apb_paddr[11:2], 2'b00};
+    end
+  end
+
   assign access = apb_psel & apb_penable;
   assign tbl_hit = (addr == ADDR_TBL_DATA);
   assign cmd_hit = (addr == ADDR_DEST_CMD);
