@@ -70,17 +70,28 @@ module atl_completer #(
     logic [8:0]           tag;
   } ctx_t;
 
-  // Local address with the add split at bit 32 and the upper half picked by the
-  // lower carry. One 64-bit carry chain from the inbound header misses the clock.
+  // Local address by a parallel-prefix (Kogge-Stone) add. Synthesis maps a plain
+  // add, and also the earlier split at bit 32, to one ripple chain, and 64 bits of
+  // ripple from the inbound header miss the clock.
   function automatic logic [AXI_ADDR_W-1:0] local_address(input logic [AXI_ADDR_W-1:0] base,
                                                           input logic [63:0] offset);
-    logic [32:0] low;
-    logic [31:0] high;
-    logic [31:0] high_carry;
-    low = {1'b0, base[31:0]} + {1'b0, offset[31:0]};
-    high = base[63:32] + offset[63:32];
-    high_carry = base[63:32] + offset[63:32] + 32'd1;
-    return {low[32] ? high_carry : high, low[31:0]};
+    logic [AXI_ADDR_W-1:0] half_sum;
+    logic [AXI_ADDR_W-1:0] carry_generate;
+    logic [AXI_ADDR_W-1:0] carry_propagate;
+    half_sum = base ^ offset;
+    carry_generate = base & offset;
+    carry_propagate = half_sum;
+
+    // Each level doubles the span, top bit first so a level reads only the one before
+    for (int span = 1; span < AXI_ADDR_W; span = span * 2) begin
+      for (int bit_index = AXI_ADDR_W - 1; bit_index >= span; bit_index--) begin
+        carry_generate[bit_index] = carry_generate[bit_index] |
+            (carry_propagate[bit_index] & carry_generate[bit_index-span]);
+        carry_propagate[bit_index] = carry_propagate[bit_index] & carry_propagate[bit_index-span];
+      end
+    end
+
+    return half_sum ^ {carry_generate[AXI_ADDR_W-2:0], 1'b0};
   endfunction
 
   function automatic rsp_status_e status_of(logic [1:0] resp);
