@@ -81,27 +81,28 @@ the more pessimistic of the two. Neither replaces a timed layout.
      - Worst slack by report_checks (ps)
      - Total negative slack (ps)
    * - requester
-     - 412,772
-     - 66,232
-     - 79,485
-     - 241
-     - +14
-     - +125.3
+     - 426,651
+     - 66,316
+     - 79,809
+     - 242
+     - +27
+     - +158.4
      - 0
    * - bridge
-     - 529,818
-     - 93,454
-     - 100,924
-     - 293
-     - +7
-     - +182.4
+     - 535,693
+     - 93,508
+     - 100,719
+     - 294
+     - +3
+     - +93.8
      - 0
 
-By the layout estimate the latest paths of both builds start at ``rst_n``
-and end at a port (``tl_ready`` in the requester build, ``tl_rx_credit_vc1``
-in the bridge build), because ``rst_n`` gates every ready and credit output so
-that no port accepts a transfer in reset. The APB outputs come from flops, so
-the APB read path ends at a register.
+By the layout estimate the latest path of the requester build runs from the
+response matcher's tag register (``u_rsp_match.s1_tag_q``) to a bank clock-gate
+enable of the table state (``u_ort.u_state``), and that of the bridge build
+from the ingress send head (``u_ingress.u_tx.head``) to the link's VC 0 credit
+count (``u_link.u_tx.credit_vc0``). The APB outputs come from flops, so the
+APB read path ends at a register.
 
 The requester build holds these macros.
 
@@ -306,8 +307,16 @@ RTL before the change.
    * - Inbound header address plus ``local_base`` to the completer's AR and AW
        queues
      - ``atl_completer`` (``local_address``)
-     - The 64-bit add is split at bit 32 and the upper half is picked by the
-       lower carry. It was a single carry chain at -148 ps.
+     - The 64-bit add is written out as a parallel-prefix (Kogge-Stone)
+       adder. It was a single carry chain at -148 ps. An earlier fix split the
+       add at bit 32, but synthesis merged the halves back into one chain,
+       which was at -161.1 ps.
+   * - APB address to the event counters and ``LOG_OVERFLOW`` (the counter
+       clear)
+     - ``atl_regs``
+     - The address is registered in every cycle in which ``PSEL`` is high, so
+       the decode in the first access cycle starts from a flop. The wait
+       states are unchanged. It was at -234.6 ps in the bridge build.
    * - Release events to the free list's pending set (``pending_q``)
      - ``atl_ort_free``
      - The write enable comes from the five release valids instead of an OR
@@ -364,13 +373,13 @@ No path misses the clock in either build, by the layout estimate or by
      - End
      - Slack (ps)
    * - requester
-     - ``apb_paddr``
-     - ``u_regs.cnt_q`` (the counter-clear enable)
-     - +125.3
+     - ``u_ingress.u_tx.head``
+     - ``u_ort.quarantined_count_q``
+     - +158.4
    * - bridge
-     - ``s_axi_awlen``
-     - ``u_ingress.u_wbuf.slot_free`` (a first W beat taken with its AW)
-     - +182.4
+     - ``u_rob.g_list[0].u_list.cand_token``
+     - ``u_rob.g_token_bank[2].at_head_bank`` (the head flags of the reorder buffer's token banks)
+     - +93.8
 
 Note that the ``report_checks`` figure moves by a few hundred picoseconds
 with the sizing of a few large nets. Before the timeout engine registered the
