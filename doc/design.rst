@@ -89,7 +89,7 @@ The AR skid queue and the write staging queue store the raw address. A stage of 
 
 When the free list is empty, ingress waits while any tag is PENDING or OUTSTANDING, because such a tag comes back within 1.25T. When every tag is QUARANTINED nothing comes back until a late response or a drain, so link requests complete locally with TAGS_QUARANTINED. The test is on all 512 quarantine bits, so a free list that only holds back a tag for the error log is waited out like an empty one.
 
-The TX stage takes the request queue in order. Reads and drain markers go to the header lane and writes to the data lane with their buffered beats. A head whose tag is ABORTED_UNSENT is discarded. A PENDING head whose destination is FAILED is first aborted by the table, which completes it with NOT_SENT, and is then discarded. Otherwise the head waits for credit and a session, and goes out on the table's grant.
+The TX stage takes the request queue in order. Reads and drain markers go to the header lane and writes to the data lane with their buffered beats. A head whose tag is ABORTED_UNSENT is discarded. A PENDING head whose destination is FAILED is first aborted by the table, which completes it with NOT_SENT, and is then discarded. Otherwise the head waits for credit and a session, and goes out on the table's grant. TX shows every link head to the table and tells it with ``req_send`` whether the head could launch in that cycle. Only the grant waits for ``req_send``, so a discard needs no credit, and an aborted write frees its buffer slots even while the link layer withholds credit.
 
 Error log records
 -----------------

@@ -152,6 +152,11 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - A drain in flight wakes the link.
      - ``test_log.test_drain_started_in_low_power``
+   * - L3
+     - The link layer withholds VC 0 credit while AXI writes keep coming, and the write at the head of the request queue times out. Its tag goes ABORTED_UNSENT and its error is returned, but TX showed the head to the table only with credit, so it never left. The write data buffer stayed full and AWREADY and WREADY stayed low for as long as the credit was withheld.
+     - high
+     - TX shows every link head to the table and says with ``req_send`` whether it could launch. Only the grant needs ``req_send``, so an aborted head is discarded without credit and its tag and buffer slots are freed.
+     - ``test_reset_ports.test_reset_credits``, ``test_ingress.aborted_write_discarded_without_credit``, ``test_ort.test_head_without_send``
    * - C1
      - A PENDING tag of a failed destination reaches the TX head in the cycle its lane abort (walk or timeout) arrives, and both aborts succeed, so the request completes twice.
      - high

@@ -67,6 +67,8 @@ Every property is an immediate assertion in the harness, checked in each cycle o
      - The quarantine vector equals the shadow, so a tag enters quarantine only through an abort after it was sent and leaves it only through its late response or a drain release.
    * - ``a_claim_taken``, ``a_late_taken``, ``a_abort_taken``, ``a_head_abort_taken``, ``a_release_taken``
      - A matching response, an abort of an open request, a head abort and a drain release of a quarantined tag each take effect in the cycle they arrive.
+   * - ``a_tx_grant``, ``a_tx_discard``
+     - The TX head is granted only if it can launch (``req_send``), is not aborted and is still PENDING. An aborted or ABORTED_UNSENT head is discarded whether or not it can launch, so a head held up by credit still leaves.
    * - ``a_bounded``
      - Every request completes within 6 cycles of its allocation when the timer aborts it at that age (progress task only).
 
@@ -85,7 +87,7 @@ Assumptions
    * - Ingress allocates only when the free-list head is valid, and takes its tag and generation
      - This is the allocation rule of ``atl_alloc_if``.
    * - The TX stage presents only tags that were allocated and are neither granted nor discarded yet, in any order
-     - The request queue holds exactly those tags. Leaving the order free covers more than the FIFO does.
+     - The request queue holds exactly those tags. Leaving the order free covers more than the FIFO does. ``req_send`` is left free, as credit may come and go in any cycle.
    * - Abort lanes carry one of the three abort kinds
      - The fourth encoding is never sent by the timer.
    * - The reorder buffer returns a tag once per allocation, in a cycle after its completion

@@ -422,6 +422,9 @@ Each cover point below must be hit at least once by ``make coverage``, and the r
    * - ``c_head_abort``, ``c_buffer_full``
      - A queued request is aborted at the head, and the write-data buffer is full
      - unit ``ingress``
+   * - ``c_discard_without_send``
+     - An ABORTED_UNSENT head is discarded in a cycle where it could not launch
+     - unit ``ingress`` (``aborted_write_discarded_without_credit``)
    * - ``c_back_to_back_claims``
      - The matcher claims responses in consecutive cycles
      - ``test_random_traffic``

@@ -11,6 +11,7 @@ module atl_ort_formal #(
     input logic                                                                alloc_valid,
     input logic                                                                alloc_write,
     input logic                                                                tx_req_valid,
+    input logic                                                                tx_req_send,
     input logic                                                                tx_req_abort,
     input logic                 [  $clog2(NUM_TAGS)-1:0]                       tx_req_tag,
     // Response matcher
@@ -108,6 +109,7 @@ module atl_ort_formal #(
   assign alloc.addr = '0;
 
   assign tx.req_valid = tx_req_valid;
+  assign tx.req_send = tx_req_send;
   assign tx.req_abort = tx_req_abort;
   assign tx.req_tag = tx_req_tag;
 
@@ -272,7 +274,7 @@ module atl_ort_formal #(
   //
   // Ingress allocates the free-list head and presents only queued tags to the table. The
   // timer sends legal kinds. The reorder buffer returns a tag once, in a cycle after its
-  // completion. The matcher and the session are left free.
+  // completion. The matcher, the session and req_send are left free.
   always_comb begin
     if (!started_q) begin
       assume (!rst_n);
@@ -386,6 +388,9 @@ module atl_ort_formal #(
       ) : '0)) & ~cpl_hit) == '0);
       a_head_abort_taken :
       assert (!(tx_req_valid && tx_req_abort && !done_q[tx_req_tag]) || cpl_hit[tx_req_tag]);
+      a_tx_grant :
+      assert (tx.grant == (tx_req_valid && tx_req_send && !tx_req_abort && !done_q[tx_req_tag]));
+      a_tx_discard : assert (tx.discard == (tx_req_valid && (tx_req_abort || done_q[tx_req_tag])));
       a_release_taken : assert ((lane_release_due & ~lane_drain) == '0);
 
       // Invariants that make the proof inductive

@@ -42,9 +42,12 @@ module atl_ingress_chk #(
     input atl_pkg::msg_type_e hdr_mtype,
     input logic               data_valid,
     input logic               data_sop,
+    input logic               head_link,
     input logic               req_valid,
+    input logic               req_send,
     input logic               req_abort,
     input logic               grant,
+    input logic               discard,
 
     // Allocation and low power
     input logic lp_block,
@@ -92,20 +95,26 @@ module atl_ingress_chk #(
   a_w_slot_list_at_tail :
   assert property (!w_open |-> w_at_tail);
 
-  // Link requests leave only on grant
+  // Link requests leave only on grant, and every link head is shown to the table
   a_hdr_granted :
   assert property (hdr_valid && (hdr_mtype != MSG_DRAIN_MARKER) |->
-      req_valid && !req_abort && grant);
+      req_valid && req_send && !req_abort && grant);
   a_data_granted :
-  assert property (data_valid && data_sop |-> req_valid && !req_abort && grant);
+  assert property (data_valid && data_sop |-> req_valid && req_send && !req_abort && grant);
   a_abort_not_granted :
   assert property (req_valid && req_abort |-> !grant);
+  a_grant_needs_send :
+  assert property (grant |-> req_valid && req_send);
+  a_head_presented :
+  assert property (head_link |-> req_valid);
+  a_head_answer_single :
+  assert property (!(grant && discard));
 
   // Low power
   a_no_alloc_in_lp :
   assert property (lp_block |-> !alloc_valid && !append_valid);
   a_no_send_in_lp :
-  assert property (lp_block |-> !hdr_valid && !(data_valid && data_sop));
+  assert property (lp_block |-> !req_send && !hdr_valid && !(data_valid && data_sop));
 
   // Storage
   a_queue_no_overflow :
@@ -123,6 +132,8 @@ module atl_ingress_chk #(
   cover property (data_valid && data_sop ##1 data_valid && !data_sop);
   c_head_abort :
   cover property (req_valid && req_abort);
+  c_discard_without_send :
+  cover property (req_valid && !req_send && !req_abort && discard);
   c_buffer_full :
   cover property (slot_free == '0);
   c_w_with_aw :
@@ -167,9 +178,12 @@ bind atl_ingress atl_ingress_chk #(
     .hdr_mtype(tx_hdr.hdr.mtype),
     .data_valid(tx_data.valid),
     .data_sop(tx_data.sop),
+    .head_link(u_tx.head_link),
     .req_valid(tx.req_valid),
+    .req_send(tx.req_send),
     .req_abort(tx.req_abort),
     .grant(tx.grant),
+    .discard(tx.discard),
     .lp_block(pwr.lp_block),
     .alloc_valid(alloc.valid),
     .append_valid(rob.append_valid),

@@ -19,6 +19,8 @@ module atl_ort_chk #(
     input logic                 [      TAG_W-1:0]              alloc_tag,
     input logic                 [      GEN_W-1:0]              alloc_gen,
     input logic                                                tx_req_valid,
+    input logic                                                tx_req_send,
+    input logic                                                tx_req_abort,
     input logic                 [      TAG_W-1:0]              tx_req_tag,
     input logic                                                tx_grant,
     input logic                                                tx_discard,
@@ -136,8 +138,25 @@ module atl_ort_chk #(
                    tx_req_valid |-> link_q[tx_req_tag] == LINK_PENDING ||
                    link_q[tx_req_tag] == LINK_ABORTED_UNSENT);
 
+  // A head that can launch, is aborted or is ABORTED_UNSENT gets exactly one answer, and
+  // a PENDING head that cannot launch gets none
   a_head_answered :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tx_req_valid |-> tx_grant != tx_discard);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   tx_req_valid && (tx_req_send || tx_req_abort ||
+                   link_q[tx_req_tag] == LINK_ABORTED_UNSENT) |-> tx_grant != tx_discard);
+
+  a_head_waits :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   tx_req_valid && !tx_req_send && !tx_req_abort &&
+                   link_q[tx_req_tag] == LINK_PENDING |-> !tx_grant && !tx_discard);
+
+  a_grant_send :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   tx_grant |-> tx_req_valid && tx_req_send && !tx_req_abort);
+
+  a_discard_valid :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   tx_discard |-> tx_req_valid && !tx_grant);
 
   // Return done
   a_return_busy :
@@ -340,6 +359,8 @@ bind atl_ort atl_ort_chk #(
     .alloc_tag       (alloc.tag),
     .alloc_gen       (alloc.gen),
     .tx_req_valid    (tx.req_valid),
+    .tx_req_send     (tx.req_send),
+    .tx_req_abort    (tx.req_abort),
     .tx_req_tag      (tx.req_tag),
     .tx_grant        (tx.grant),
     .tx_discard      (tx.discard),

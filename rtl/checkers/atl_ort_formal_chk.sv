@@ -20,6 +20,7 @@ module atl_ort_formal_chk #(
     input logic                 [      TAG_W-1:0]              alloc_tag,
     input logic                 [      GEN_W-1:0]              alloc_gen,
     input logic                                                tx_req_valid,
+    input logic                                                tx_req_send,
     input logic                                                tx_req_abort,
     input logic                 [      TAG_W-1:0]              tx_req_tag,
     input logic                                                tx_grant,
@@ -264,6 +265,16 @@ module atl_ort_formal_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    tx_req_valid && tx_req_abort && !done_q[tx_req_tag] |-> cpl_hit[tx_req_tag]);
 
+  // A queued head is granted only when it can launch, and discarded once aborted with or
+  // without req_send
+  a_tx_grant :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   tx_grant == (tx_req_valid && tx_req_send && !tx_req_abort && !done_q[tx_req_tag]));
+
+  a_tx_discard :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   tx_discard == (tx_req_valid && (tx_req_abort || done_q[tx_req_tag])));
+
   a_release_taken :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) (lane_release_due & ~lane_drain) == '0);
 
@@ -294,6 +305,7 @@ bind atl_ort atl_ort_formal_chk #(
     .alloc_tag      (alloc.tag),
     .alloc_gen      (alloc.gen),
     .tx_req_valid   (tx.req_valid),
+    .tx_req_send    (tx.req_send),
     .tx_req_abort   (tx.req_abort),
     .tx_req_tag     (tx.req_tag),
     .tx_grant       (tx.grant),

@@ -4,8 +4,11 @@ interface atl_tx_if #(
 );
   localparam int unsigned TAG_W = $clog2(NUM_TAGS);
 
-  // req_valid is raised only in a cycle where the head can launch (send) or must be aborted
+  // req_valid is raised for every link request at the head. req_send says that it could
+  // launch in this cycle (lane ready, session valid, no low-power block), which only the
+  // grant needs, so an aborted head is discarded without credit.
   logic              req_valid;
+  logic              req_send;
   logic              req_abort;
   logic [TAG_W-1:0]  req_tag;
 
@@ -13,7 +16,7 @@ interface atl_tx_if #(
   logic              grant;
   logic              discard;
 
-  modport ingress(output req_valid, req_abort, req_tag, input grant, discard);
-  modport ort(input req_valid, req_abort, req_tag, output grant, discard);
-  modport monitor(input req_valid, req_abort, req_tag, grant, discard);
+  modport ingress(output req_valid, req_send, req_abort, req_tag, input grant, discard);
+  modport ort(input req_valid, req_send, req_abort, req_tag, output grant, discard);
+  modport monitor(input req_valid, req_send, req_abort, req_tag, grant, discard);
 endinterface

@@ -3,6 +3,7 @@
 // head register. A link request goes out only on the table's grant, reads and
 // markers on the header lane and writes on the data lane, where a streamer sends
 // the beats after the first so that the head is free for reads behind the write.
+// An aborted head leaves on the table's discard without waiting for credit.
 module atl_ingress_tx #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST,
@@ -169,12 +170,15 @@ module atl_ingress_tx #(
       tx_hdr.ready;
   assign abort_req = head_link && head_failed;
 
-  assign tx.req_valid = abort_req || (head_link && lane_ready && send_allowed);
+  // Every link head is shown to the table, because an ABORTED_UNSENT head must be
+  // discarded while credit or the session is withheld. Only the grant waits for req_send.
+  assign tx.req_valid = head_link;
+  assign tx.req_send = lane_ready && send_allowed;
   assign tx.req_abort = abort_req;
   assign tx.req_tag = head.tag;
 
-  assign sent = tx.req_valid && !abort_req && tx.grant;
-  assign dropped = tx.req_valid && tx.discard;
+  assign sent = tx.grant;
+  assign dropped = tx.discard;
   assign marker_sent = head_valid && head.marker && tx_hdr.ready && send_allowed;
   assign head_leave = sent || dropped || marker_sent;
   assign head_stay = head_valid && !head_leave;

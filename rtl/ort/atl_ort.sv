@@ -99,7 +99,8 @@ module atl_ort #(
   atl_pkg::link_state_e tx_new;
 
   assign tx_state = link_q[tx.req_tag];
-  assign tx_grant = tx.req_valid && !tx.req_abort && (tx_state == atl_pkg::LINK_PENDING);
+  assign tx_grant = tx.req_valid && tx.req_send && !tx.req_abort &&
+      (tx_state == atl_pkg::LINK_PENDING);
   assign tx_head_abort = tx.req_valid && tx.req_abort && (tx_state == atl_pkg::LINK_PENDING);
   assign tx_discard = tx.req_valid && (tx_state == atl_pkg::LINK_ABORTED_UNSENT || tx_head_abort);
   assign tx_changed = tx_grant || tx_discard;

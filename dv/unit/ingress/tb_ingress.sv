@@ -83,6 +83,7 @@ module tb_ingress #(
     output logic [  9:0] cpl_token,
     output logic [  3:0] cpl_code,
     output logic         tx_req_valid,
+    output logic         tx_req_send,
     output logic         tx_req_abort,
     output logic [  8:0] tx_req_tag,
     output logic         tx_grant,
@@ -274,7 +275,7 @@ module tb_ingress #(
   assign alloc.free_gen = gen[free_list[free_head]] + 1'b1;
   assign alloc.all_quarantined = all_quarantined;
 
-  assign tx.grant = tx.req_valid && !tx.req_abort && !unsent[tx.req_tag];
+  assign tx.grant = tx.req_valid && tx.req_send && !tx.req_abort && !unsent[tx.req_tag];
   assign tx.discard = tx.req_valid && (tx.req_abort || unsent[tx.req_tag]);
 
   // ROB model: local tokens in turn
@@ -317,6 +318,7 @@ module tb_ingress #(
   assign cpl_token = 10'(cpl.token);
   assign cpl_code = cpl.code;
   assign tx_req_valid = tx.req_valid;
+  assign tx_req_send = tx.req_send;
   assign tx_req_abort = tx.req_abort;
   assign tx_req_tag = 9'(tx.req_tag);
   assign tx_grant = tx.grant;

@@ -523,6 +523,55 @@ async def head_abort_and_discard(dut):
 
 
 @cocotb.test()
+async def aborted_write_discarded_without_credit(dut):
+    harness = await start(dut)
+
+    # No credit on either lane: 32 single-beat writes fill the data buffer
+    harness.knobs["hdr_ready"] = 0
+    harness.knobs["data_ready"] = 0
+    writes = [harness.write(n % 4, window_addr(0, n * 64 % 4096), 0, seed=n) for n in range(40)]
+    await harness.cycles(80)
+    assert harness.w_accepted == 32 and len(harness.allocs) == 32
+    assert not int(dut.wready.value) and not int(dut.awready.value)
+    assert not harness.discards
+
+    # The head write is aborted while low power blocks the port. It is discarded
+    # at once, and nothing is sent or allocated.
+    harness.knobs["lp_block"] = 1
+    harness.unsent.append(harness.allocs[0][1])
+    await harness.cycles(10)
+    assert len(harness.discards) == 1
+    assert len(harness.allocs) == 32
+    assert not harness.headers and not harness.beats
+
+    # Its slot takes one more beat once the block is lifted
+    harness.knobs["lp_block"] = 0
+    await harness.cycles(20)
+    assert harness.w_accepted == 33 and len(harness.allocs) == 33
+
+    # Every other write is aborted too, and the buffer keeps freeing without credit
+    marked = 1
+    for _ in range(400):
+        while marked < len(harness.allocs):
+            harness.unsent.append(harness.allocs[marked][1])
+            marked += 1
+        await harness.cycles(1)
+        if len(harness.discards) == len(writes):
+            break
+    assert len(harness.discards) == len(writes) and harness.w_accepted == len(writes)
+    assert not harness.aw and not harness.headers and not harness.beats
+    assert not harness.aborts
+
+    # With credit back, new writes go out with their data
+    harness.knobs["hdr_ready"] = 1
+    harness.knobs["data_ready"] = 1
+    await harness.settle()
+    writes = [harness.write(1, window_addr(2, 0x100), 1, seed=n) for n in range(20)]
+    await harness.settle()
+    expected_write_beats(harness, writes)
+
+
+@cocotb.test()
 async def markers_keep_queue_order(dut):
     harness = await start(dut)
     harness.knobs["hdr_ready"] = 0

@@ -30,6 +30,7 @@ module atl_ort_tb #(
     input  logic [                         63:0]              alloc_addr,
     // request queue head
     input  logic                                              tx_req_valid,
+    input  logic                                              tx_req_send,
     input  logic                                              tx_req_abort,
     input  logic [                    TAG_W-1:0]              tx_req_tag,
     output logic                                              tx_grant,
@@ -141,6 +142,7 @@ module atl_ort_tb #(
   assign alloc_bus.addr = alloc_addr;
 
   assign tx_bus.req_valid = tx_req_valid;
+  assign tx_bus.req_send = tx_req_send;
   assign tx_bus.req_abort = tx_req_abort;
   assign tx_bus.req_tag = tx_req_tag;
 

@@ -118,13 +118,14 @@ class Table:
         log_waiting = len(self.log_queue) > 0
         assert not (self.steal_due() and port_busy), "port taken by the matcher in a steal cycle"
 
-        # Send, discard and head abort
+        # Send, discard and head abort. Only the grant needs req_send.
         tx = inp.get("tx")
         if tx is not None:
-            tag, abort = tx
+            tag, abort, send = tx
             if start[tag] == PENDING and not abort:
-                out["grant"] = 1
-                new[tag] = OUTSTANDING
+                if send:
+                    out["grant"] = 1
+                    new[tag] = OUTSTANDING
             elif start[tag] == PENDING:
                 out["discard"] = 1
                 out["cpl"][2] = (tag, ERR_NOT_SENT)
@@ -248,6 +249,7 @@ class Bench:
         d = self.dut
         d.alloc_valid.value = 0
         d.tx_req_valid.value = 0
+        d.tx_req_send.value = 0
         d.tx_req_abort.value = 0
         d.lane_valid.value = 0
         d.ret_valid.value = 0
@@ -393,15 +395,20 @@ class Bench:
             if m.reset_order:
                 m.reset_order.pop(0)
 
-        # Request queue head
+        # Request queue head. req_send comes and goes like link credit, and is also
+        # driven while no head is shown, where it must not grant anything.
         tx_tag = None
+        send = self.rng.random() < rates.get("send", 0.75)
+        d.tx_req_send.value = int(send)
         if self.queue and self.rng.random() < rates.get("tx", 0.6):
             tx_tag = self.queue[0]
             abort = self.rng.random() < rates.get("head_abort", 0.1)
             d.tx_req_valid.value = 1
             d.tx_req_abort.value = int(abort)
             d.tx_req_tag.value = tx_tag
-            inp["tx"] = (tx_tag, abort)
+            inp["tx"] = (tx_tag, abort, send)
+        elif self.queue:
+            d.tx_req_tag.value = self.queue[0]
 
         # Receive stream
         if not self.beats and traffic and self.rng.random() < rates.get("rsp", 0.5):
@@ -492,8 +499,8 @@ class Bench:
                             alloc_if_free=False):
         """One cycle with the given events, checked against the model like a random cycle.
 
-        alloc is a context to allocate on the free-list head, tx a (tag, abort) pair for the
-        request queue head, lanes two (tag, kind, write, dest) events or None, and beat a
+        alloc is a context to allocate on the free-list head, tx a (tag, abort) pair or a
+        (tag, abort, send) triple for the request queue head (send defaults to 1), lanes two (tag, kind, write, dest) events or None, and beat a
         one-beat message for the receive stream. With alloc_if_free the allocation is made
         only if the free list offers a tag. The result tells whether the beat was held back
         (held) and which tag was allocated (allocated).
@@ -530,7 +537,9 @@ class Bench:
                 m.reset_order.pop(0)
 
         if tx is not None:
+            tx = (tx[0], tx[1], tx[2] if len(tx) > 2 else True)
             d.tx_req_valid.value = 1
+            d.tx_req_send.value = int(tx[2])
             d.tx_req_abort.value = int(tx[1])
             d.tx_req_tag.value = tx[0]
             inp["tx"] = tx
@@ -720,6 +729,11 @@ class Bench:
             self.hit("grant_and_abort")
         if out["cpl"][2] and any(e and e[0] == inp["tx"][0] for e in inp["lanes"]):
             self.hit("head_abort_and_lane")
+        if inp.get("tx") and not inp["tx"][2]:
+            if out["discard"] and not inp["tx"][1]:
+                self.hit("discard_without_send")
+            elif not out["discard"]:
+                self.hit("held_without_send")
         if out["verdict"] is not None:
             self.hit(["claim", "late", "stale", "duplicate", "malformed"][out["verdict"]])
             key = (inp["rsp"]["tag"], inp["rsp"]["gen"])
@@ -843,6 +857,7 @@ async def test_random_events(dut):
     await drain_and_reuse(bench)
     dut._log.info("corner cases reached: %s", bench.hits)
     corners = ["response_and_abort", "grant_and_abort", "head_abort_and_lane", "multi_release",
+               "discard_without_send", "held_without_send",
                "log", "late_and_return", "claim", "late", "stale", "duplicate", "malformed",
                "duplicate_after_claim", "steal", "beat_held"]
     # Every queued record holds its own tag until its context is read, so with
@@ -1099,3 +1114,51 @@ async def test_log_wait_bounded(dut):
             f"record of tag {record[1]} took a new context"
     assert sorted(reused) == sorted(victims), f"allocation stalled, reused {reused}"
     assert held == len(victims), f"{held} beats held back for {len(victims)} records"
+
+
+@cocotb.test()
+async def test_head_without_send(dut):
+    """Without req_send a PENDING head waits, while an aborted head is still discarded and its tag freed."""
+    bench = await start(dut, 43)
+    m = bench.model
+    d = dut
+    tags = []
+    for index in range(4):
+        await bench.directed_step(alloc=fixed_ctx(bench, index % 4, write=bool(index % 2)))
+        tags.append(bench.last_alloc_tag)
+
+    def timeout_lanes(tag):
+        ctx = m.ctx[tag]
+        lanes = [None, None]
+        lanes[int(ctx["write"])] = (tag, ABORT_TIMEOUT, int(ctx["write"]), ctx["dest"])
+        return lanes
+
+    # A PENDING head that cannot launch gets no answer
+    for _ in range(3):
+        await bench.directed_step(tx=(tags[1], False, False))
+        assert int(d.tx_grant.value) == 0 and int(d.tx_discard.value) == 0
+    assert m.state[tags[1]] == PENDING
+
+    # The timer aborts it while it waits, then it is discarded without req_send
+    out = await bench.directed_step(tx=(tags[1], False, False), lanes=timeout_lanes(tags[1]))
+    assert int(d.tx_grant.value) == 0 and int(d.tx_discard.value) == 0
+    assert out["cpl"][1] == (tags[1], ERR_NOT_SENT)
+    assert m.state[tags[1]] == ABORTED_UNSENT
+    await bench.directed_step(tx=(tags[1], False, False))
+    assert int(d.tx_grant.value) == 0 and int(d.tx_discard.value) == 1
+    assert m.state[tags[1]] == FREE
+    out = await bench.directed_step(ret=tags[1])
+    assert out["releases"] == [tags[1]], "discarded tag not released after its return"
+
+    # A head abort without req_send completes the head and discards it
+    out = await bench.directed_step(tx=(tags[0], True, False))
+    assert int(d.tx_grant.value) == 0 and int(d.tx_discard.value) == 1
+    assert out["cpl"][2] == (tags[0], ERR_NOT_SENT)
+
+    # With req_send the next head is granted, and a grant beats a same-cycle abort
+    await bench.directed_step(tx=(tags[2], False, True))
+    assert int(d.tx_grant.value) == 1 and int(d.tx_discard.value) == 0
+    await bench.directed_step(tx=(tags[3], False, True), lanes=timeout_lanes(tags[3]))
+    assert int(d.tx_grant.value) == 1 and int(d.tx_discard.value) == 0
+    assert m.state[tags[3]] == QUARANTINED
+    await drain_and_reuse(bench)
