@@ -444,13 +444,21 @@ async def test_reset_credits(dut):
 
     returns = []
     cleared = []
+    taken = [0, 0]
 
+    # Beats that the link sends after the reset (responses still due from before it)
+    # free their queue entries again, and each comes back as one more credit
+    def count_taken(message, cycle):
+        taken[message.vc] += max(1, len(message.beats))
+
+    # The watcher starts at the release, so the cycles with tl_ready low that it
+    # sees are those between the release and the rise of tl_ready
     async def watch_credits():
         while True:
             await FallingEdge(dut.clk)
             if level(dut.tl_ready) == 1:
                 returns.append((env.cycle, level(dut.tl_rx_credit_vc0), level(dut.tl_rx_credit_vc1)))
-            elif env.in_reset:
+            else:
                 cleared.append(env.link.rx_credits == [0, 0] and env.link.tx_credits == [0, 0]
                                and not env.link.credit_pipe)
 
@@ -458,9 +466,11 @@ async def test_reset_credits(dut):
     await drive_reset(env, n, 4)
     env.link.starve = [False, False]
     watcher = cocotb.start_soon(watch_credits())
+    env.link.rx_listeners.append(count_taken)
     await env.wait_ready()
     await env.cycles(60)
     watcher.cancel()
+    env.link.rx_listeners.remove(count_taken)
     check_span(monitor, n, 4)
 
     # Two credits per cycle per VC from the rise of tl_ready, exactly the receive depth
@@ -482,8 +492,8 @@ async def test_reset_credits(dut):
         await RisingEdge(dut.clk)
     span_cycles = env.cycle - start
     await env.finish_bridge()
-    env.log.info("credits before the reset %s, after it VC 0 %s, VC 1 %s; %d reads in %d cycles",
-                 before, vc0[:40], vc1[:40], count, span_cycles)
+    env.log.info("credits before the reset %s, after it VC 0 %s, VC 1 %s, beats taken %s; "
+                 "%d reads in %d cycles", before, vc0[:40], vc1[:40], taken, count, span_cycles)
     assert before[0] != [RX_DEPTH[0], RX_DEPTH[1]] or before[1] != [0, 0], "no credit was in flight at the reset"
     assert cleared and all(cleared), "the link model kept credit state while tl_ready was low"
     assert first == monitor.resets[-1].m + 2, f"tl_ready seen in cycle {first}, expected {monitor.resets[-1].m + 2}"
@@ -492,10 +502,13 @@ async def test_reset_credits(dut):
         start_index = lead[vc]
         assert start_index is not None and start_index <= 2, \
             f"VC {vc} credits start {start_index} cycles after tl_ready rose, expected at most 2"
-        assert credits[start_index:start_index + cycles] == [2] * cycles and sum(credits) == RX_DEPTH[vc], \
+        assert credits[start_index:start_index + cycles] == [2] * cycles, \
             f"VC {vc} credits after tl_ready {credits[:cycles + 4]}, expected {cycles} cycles of 2"
+        assert sum(credits) == RX_DEPTH[vc] + taken[vc], \
+            f"VC {vc} returned {sum(credits)} credits, expected {RX_DEPTH[vc]} and {taken[vc]} for beats taken"
     assert count / span_cycles >= 0.9, f"{count} reads took {span_cycles} cycles after the reset"
     assert not monitor.errors, f"{len(monitor.errors)} port errors, first: {monitor.errors[0]}"
+    env.check_errors()
 
 
 # Low power across a reset
