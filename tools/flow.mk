@@ -16,9 +16,10 @@ DEFAULT_SIM ?= poppy
 # those reports runs out of work (SV-291). The second run reads the wrapper's
 # latch model and must show neither, which is what waives them in the first.
 # Any other warning fails, except SV-276 on the token, slot and pointer arrays
-# of 516 and 576 entries, whose indexes never pass the end by construction.
+# of 516 and 576 entries and on the FIFO memory of a depth that is no power of
+# two, whose indexes never pass the end by construction.
 LINT_GATE_WAIVED := SV-258 SV-291
-LINT_RANGE_WAIVED := \[0:515\]|\[0:575\]|\[575:0\]
+LINT_RANGE_WAIVED := \[0:515\]|\[0:575\]|\[575:0\]|atl_fifo\.sv:[0-9]+: this read of mem 
 
 define synth_lint
 	@mkdir -p $(4)
