@@ -30,20 +30,22 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 #
 # A sparse core leaves the rows room for hold buffers. The macros block M1 to
 # M4 and have their pins on one side, so the halo keeps a channel of cells
-# and wires in front of those pins.
-export CORE_UTILIZATION ?= 35
+# and wires in front of those pins. The macros line the core edges, so the
+# margin leaves the wide port buses a ring outside them to spread along
+# before they cross the macro band.
+export CORE_UTILIZATION ?= 30
 export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
+export CORE_MARGIN = 10
 export MACRO_PLACE_HALO ?= 4 4
 
 # Placement
 #
 # A wide select crowds its wires into an area about 40 um square, and a lower
 # density alone did not clear the overflow there. Global placement swells the
-# cells of crowded areas until the busiest 1% of the routing grid is at 80%
+# cells of crowded areas until the busiest 1% of the routing grid is at 70%
 # of its capacity.
 export PLACE_DENSITY ?= 0.55
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 2
-export GLOBAL_PLACEMENT_ARGS ?= -routability_target_rc_metric 0.8 -routability_max_inflation_ratio 5
+export GLOBAL_PLACEMENT_ARGS ?= -routability_target_rc_metric 0.7 -routability_max_inflation_ratio 5
 
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl
