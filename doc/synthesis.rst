@@ -127,12 +127,9 @@ The requester build holds these macros.
    * - ``u_ort.u_free``, ``u_rob.u_rd.u_free``, ``u_rob.u_rd.u_slot``
      - ``fakeregfile_128x64``
      - 12
-   * - ``u_link.u_rx.u_vc1`` (two banks)
+   * - ``u_link.u_rx.u_vc1`` (two banks of 550 bits)
      - ``fakeregfile_32x46``
-     - 28
-   * - ``u_link.u_rx.u_vc0`` (two banks)
-     - ``fakeregfile_32x46``
-     - 2
+     - 24
    * - ``u_ingress.u_wbuf.u_data``
      - ``fakeregfile_32x46``
      - 13
@@ -143,15 +140,18 @@ The requester build holds these macros.
      - ``fakeram_512x8``
      - 4
 
-In the requester build the VC 0 receive queue only keeps the fields that the
-requester reads, so synthesis removes all but one tile of each bank.
+Each receive queue keeps only the fields that its build reads. In the
+requester build the VC 0 queue holds the first-beat flag alone, which fits in
+flops, so it has no macro, and every tile of every queue has a reader. The
+netlist therefore holds every macro of the reference, and the equivalence
+check compares them all.
 
-The bridge build holds the same macros with both VC 0 receive banks in full
-(32 tiles of ``fakeregfile_32x46``), and adds the completer's context RAM
-(``u_completer.u_ctx``, two ``fakeregfile_128x64``) and its read data RAM
-(``u_completer.u_data``, eight ``fakeregfile_64x64``). In all it has 74
-``fakeregfile_128x64``, 81 ``fakeregfile_32x46``, 8 ``fakeregfile_64x64`` and
-4 ``fakeram_512x8``.
+The bridge build holds the same macros, adds a VC 0 receive queue of two
+banks of 681 bits (30 tiles of ``fakeregfile_32x46``), and adds the
+completer's context RAM (``u_completer.u_ctx``, two ``fakeregfile_128x64``)
+and its read data RAM (``u_completer.u_data``, eight ``fakeregfile_64x64``).
+In all it has 74 ``fakeregfile_128x64``, 75 ``fakeregfile_32x46``, 8
+``fakeregfile_64x64`` and 4 ``fakeram_512x8``.
 
 Equivalence and netlist simulation
 ----------------------------------
@@ -165,7 +165,8 @@ in ``tools/README.rst``.
 ``make equiv_<build>`` proves the netlist equal to the RTL of its build,
 read with ``ATL_SYNTH_MACROS`` defined, so that the macros are compared at
 their pins. Both designs are held in reset (``rst_n`` low) for four cycles of
-``clk`` and are then compared cycle by cycle. The proof therefore covers only
+``clk``, which reaches every unit through the registered reset, and are then
+compared cycle by cycle. The proof therefore covers only
 the states reachable after reset. It says nothing about a netlist that starts
 from another power-up state, which is why the netlist simulation below starts
 from X. Registers need not pair one to one, because synthesis removes unread
@@ -174,15 +175,8 @@ intermediate stages that guide the proof are written by ``make synth``, which
 therefore has to run first. An undecided result, or a run over the budget of
 3,600 s (``EQCHECK_BUDGET_S``), fails the target.
 
-Synthesis removes macro tiles whose read data nothing uses: the unread
-columns of the VC 0 receive queue in the requester build and two columns of
-each VC 1 bank in both builds (34 and 4 tiles). The checker cannot pair a
-macro that exists in the reference only, so those tiles are taken out of the
-reference and their read data is left unknown. The proof then requires the
-netlist to match the RTL for every value those tiles could return, which
-also shows that they were unread. The first two synthesis stages still hold
-these tiles and cannot guide the proof, so the checker starts from later
-stages.
+Every macro tile has a reader in both builds, so the netlist holds every
+macro of the reference and the whole reference is compared.
 
 ``make gls_<build>`` runs the netlist in the simulator with the ASAP7 RVT
 cell models, without timing, and with our own models of the register-file
@@ -231,53 +225,62 @@ four far sources into local memory. Responses, data, counters and the tag
 count are checked against the reference model in ``dv/model`` as in the RTL
 tests.
 
-Results on the netlists of ``make synth`` of the current RTL.
+Results on the netlists of ``make synth``.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
+     - Netlist
      - Result
      - Run time
    * - ``equiv_requester``
+     - synthesized, RTL with the registered reset and flopped ports
      - fails: not equivalent (exit 1), see below
-     - 35 min (checker 2,069 s of a 2,100 s budget, 8.2 GB peak)
+     - 55 min (checker 3,319 s of a 3,600 s budget, 9.8 GB peak)
    * - ``equiv_bridge``
+     - none
      - not run
      - none
    * - ``gls_requester``
-     - both tests pass
-     - 12 min
+     - synthesized, final RTL
+     - GLS_REQUESTER_RESULT
+     - GLS_REQUESTER_TIME
    * - ``gls_bridge``
-     - both tests pass
-     - 13 min
+     - synthesized, final RTL
+     - GLS_BRIDGE_RESULT
+     - GLS_BRIDGE_TIME
 
+No routed netlist exists (see Layout), so neither target has been run on one.
 The run times were taken on a shared machine under heavy load and include
 compilation. The netlist simulation runs at about one to two clock cycles per
 second, which is why the traffic tests are short.
 
-The requester run above used the settings described at the start of this
-section, with ``EQCHECK_BUDGET_S=2100`` and two threads. The stages from
-``w3`` on were given as hints, and the checker compared 18,145 points. It reported one
-difference, at ``wdata_in[63]`` of the first ``u_ort.u_ctx`` tile
-(``g_row[0].g_col[0]``), in the first cycle after reset. The checker marked
-its counterexample as incomplete, and it has not been replayed in
-simulation, so we do not know yet whether the netlist is wrong or the
-reference leaves that write data open while the tile is not written. The
-checker also listed 4,943 registers of the RTL without a partner in the
-netlist, close to the 4,941 that synthesis reports as removed or merged, and
-36 outputs (``apb_prdata`` among them) that were still open when time ran
-out. The target fails until this difference is explained.
+The requester run reported the same single difference as the run on the
+previous RTL, at ``wdata_in[63]`` of the first ``u_ort.u_ctx`` tile
+(``g_row[0].g_col[0]``) in the first cycle after reset, and listed 1,500
+registers of the RTL without a partner in the netlist. We replayed that cycle
+in the simulator on the RTL (read with ``ATL_SYNTH_MACROS``, with the cell and
+macro models) and on the netlist, with every input at 0 and ``rst_n`` low for
+four cycles. In the RTL the tile's write enable is 0 and its write data bit 63
+is X. That bit is address bit 63 of the ingress stage register ``s3.addr``,
+which has no reset and is loaded only when a request advances, from
+``s1.offset & addr_mask``. The mask keeps the bits below ``window_shift``,
+which is at most 63, so bit 63 of the mask is always 0 and the register can
+only ever load 0. Synthesis therefore gave it the power-up value 0 and
+replaced it by a tie cell, and in the netlist the pin is 0 from the start.
 
-Earlier runs on the netlist of the previous RTL compared the designs from any
-power-up state and gave no answer. One used a budget of 2,100 s and found no
-relation between the registers. The first two stages of its ladder could not
-be read in that run. Two more were stopped by hand after about 1,100 s each. A run
-that paired registers one to one by name also ended without an answer after
-1,349 s, because synthesis removes and merges registers.
-
-The bridge build was not checked, because the requester build has not
-passed and the shared machine holds only one such run at a time.
+Neither side is wrong. The tile is not written while the two differ, and
+from the first allocation on both write 0. The check fails because, under
+``mode: reset``, it compares a register that the RTL leaves at an unknown
+power-up value with a constant that synthesis chose for it, and the 1,500
+registers without a partner are of the same kind. Two changes would let such
+a proof pass: synthesis could keep the power-up values (so every such
+register stays and pairs with its RTL twin), or the check could accept the
+power-up values that synthesis chose. Neither has been run. The same run also
+left 418,106 compare points undecided when its budget ran out, so a proof of
+the whole build within the budget is not in reach either way. The next step
+is a proof unit by unit from a netlist that keeps the unit hierarchy.
 
 Paths restructured for timing
 -----------------------------
@@ -415,8 +418,8 @@ netlist is copied to ``build/pnr/<build>/<top>.v``, which the Makefile names
 ``PNR_NETLIST_<build>`` for the equivalence check and the netlist simulation.
 The flow's own results, reports and logs sit below that folder, and the
 figures are kept in ``summary.txt``. To lay out a netlist that is already
-there without synthesizing it again, run ``make pnr_requester -o
-synth_requester`` (or the same for the bridge).
+there without synthesizing it again, run ``make layout_requester`` (or
+``layout_bridge``), which runs the layout and its sign-off check alone.
 
 Settings
 ~~~~~~~~
@@ -440,9 +443,15 @@ Settings
      - ``fake.*``
      - The platform has abstracts of these macros but no GDS.
    * - ``CORE_UTILIZATION``
-     - 35 %
-     - A core of about 481 um square for the requester build. At 45 % hold
-       repair found the rows too full for 920 of its fixes.
+     - 30 %
+     - A core of about 520 um square for the requester build. At 45 % hold
+       repair found the rows too full for 920 of its fixes, and at 35 % global
+       routing of the current netlist overflowed at the macro bands.
+   * - ``CORE_MARGIN``
+     - 10 um
+     - The macros line the core edges, so the port buses (512-bit AXI and
+       link data among them) get a ring outside them in which to spread
+       before they cross a macro band.
    * - ``PLACE_DENSITY``
      - 0.55
      - Counted with the padding below, so cells fill about 38 % of the
@@ -452,10 +461,10 @@ Settings
      - Spreads small cells, such as the inverters and and-or gates of wide
        selects, more than large ones.
    * - ``GLOBAL_PLACEMENT_ARGS``
-     - ``-routability_target_rc_metric 0.8``
+     - ``-routability_target_rc_metric 0.7``
        ``-routability_max_inflation_ratio 5``
      - Global placement swells cells until the busiest 1 % of the routing
-       grid is at 80 % of its capacity, rather than 100 %. Without this a
+       grid is at 70 % of its capacity, rather than 100 %. Without this a
        wide select leaves one hot spot about 40 um square that global
        routing could not clear at any density we tried.
    * - ``MACRO_PLACE_HALO``
