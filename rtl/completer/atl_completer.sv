@@ -345,6 +345,11 @@ module atl_completer #(
   logic   [SLICE_CNT_W-1:0] r_count;
   logic   [SLICE_CNT_W-1:0] r_count_next;
   logic                     rready_q;
+  rbeat_t                   r_in;
+  logic                     r_head_valid_q;
+  logic                     r_skid_valid_q;
+  rbeat_t                   r_head_q;
+  rbeat_t                   r_skid_q;
   bbeat_t                   b_beat;
   logic                     b_valid;
   logic                     b_take;
@@ -373,23 +378,38 @@ module atl_completer #(
   assign m_axi.rready = rready_q;
   assign m_axi.bready = bready_q;
 
-  /* verilator lint_off PINCONNECTEMPTY */
-  // The slices are never full while their ready is high
-  atl_fifo #(
-      .DEPTH(SLICE_DEPTH),
-      .WIDTH($bits(rbeat_t))
-  ) u_r_slice (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (r_push),
-      .in_ready (),
-      .in_data  ({m_axi.rid, m_axi.rdata, m_axi.rresp, m_axi.rlast}),
-      .out_valid(r_valid),
-      .out_ready(r_take),
-      .out_data (r_beat),
-      .count    (r_count)
-  );
+  // The R slice keeps its head in a flop, because the beat's ID starts the
+  // list lookup and the response push behind it. The skid entry loads
+  // whenever it is empty, so only its valid bit depends on the pop.
+  assign r_in    = '{id: m_axi.rid, data: m_axi.rdata, resp: m_axi.rresp, last: m_axi.rlast};
+  assign r_valid = r_head_valid_q;
+  assign r_beat  = r_head_q;
+  assign r_count = SLICE_CNT_W'(r_head_valid_q) + SLICE_CNT_W'(r_skid_valid_q);
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r_head_valid_q <= 1'b0;
+      r_skid_valid_q <= 1'b0;
+    end else begin
+      r_head_valid_q <= r_push | r_skid_valid_q | (r_head_valid_q & !r_take);
+      r_skid_valid_q <= r_head_valid_q & !r_take & (r_skid_valid_q | r_push);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!r_head_valid_q || r_take) begin
+      r_head_q <= r_skid_valid_q ? r_skid_q : r_in;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!r_skid_valid_q) begin
+      r_skid_q <= r_in;
+    end
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */
+  // The slice is never full while its ready is high
   atl_fifo #(
       .DEPTH(SLICE_DEPTH),
       .WIDTH($bits(bbeat_t))
