@@ -300,7 +300,9 @@ RTL before the change.
    * - ``m_axi_rid`` and ``m_axi_bid`` to the slot lookup and ``rready``
      - ``atl_completer``
      - R and B pass through two-entry register slices, so ready comes from a
-       flop and the lookup starts from the registered beat
+       flop and the lookup starts from the registered beat. The R slice holds
+       its head in a flop, so no read mux sits between the slice and the
+       lookup
    * - Ready-ID search in the reorder buffer lists
      - ``atl_rob_list``
      - Two-level search with registered group flags
