@@ -166,7 +166,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - Requests already due for timeout when their destination fails complete as timeouts, with strikes and log records, while the specification gave only the destination-abort codes.
      - medium
      - The specification now allows either code for such a request, each with its own side effects.
-     - None yet, listed in the known-issues list
+     - ``test_due_fail.test_due_fail_read``, ``test_due_fail.test_due_fail_write`` (failure forced before, at and after the timeout, swept cycle by cycle across the meeting)
    * - C3
      - The free list is held for a queued log record while nothing is live, and ingress might take that for the every-tag-quarantined case and fail a request with TAGS_QUARANTINED.
      - medium
@@ -180,8 +180,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - C5
      - A drain started in low power runs its timer while the link wakes up, so a slow wake-up can time the drain out before its marker is sent.
      - low
-     - Not fixed, listed in the known-issues list.
-     - None
+     - The drain timers stand still from the rise of ``lp_req`` until ``lp_ack`` has fallen again.
+     - ``test_drain_power.test_drain_low_power_slow_wake``, ``test_atl_health.test_drain_low_power``
    * - S1
      - ``rst_n`` is low for one cycle. The neighbours leave reset at once, but the output flops still carry the old state for two more cycles, so the completer's AW and first W beat reach local memory, the delayed reset then erases the burst, and RVALID drops without a handshake.
      - high
