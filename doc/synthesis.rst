@@ -660,16 +660,62 @@ macros. Note that run C also showed an input path failing setup by 34.4 ps
 after the clock tree (``s_axi_rready`` to ``u_rob.inflight_q``), and such
 paths from inputs to registers remain in the current RTL.
 
+Runs on the current RTL
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Two layouts of the requester build were run on netlists of the RTL with the
+registered reset and flopped ports, with ``make layout_requester``. Neither
+passed, and the bridge build was not laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - First run
+     - Second run
+   * - Core utilisation, core margin, routability target
+     - 35 %, 2 um, 80 %
+     - 30 %, 10 um, 70 %
+   * - Hold buffers after the clock tree
+     - 39,203
+     - 31,941
+   * - Global routing overflow (tracks on gcell edges)
+     - 2,018 on 1,927
+     - 937 on 877
+   * - End of the run
+     - global routing stopped on congestion after its repair left an overflow
+       of 30,726
+     - detailed routing ended after six iterations with 7,555 violations
+       (2,584 at the fifth) and unrouted nets
+   * - Setup and hold after global routing, worst over both corners (ps)
+     - none
+     - +315.2 and -6.0 (total -36.8)
+   * - Cells after global routing (macros)
+     - none
+     - 568,031 (121)
+
+In the first run the overflow lay in a band about 17 um wide along the left
+core edge, where the macros line the edge and the wide port buses
+(``s_axi_wdata`` among them) cross it on M5 to M7. The second run widened
+the margin and the core and lowered the routability target. That halved the
+overflow, and global routing and its repair finished, but detailed routing
+did not converge. After global routing the worst hold end ran from
+``s_axi_wdata[50]`` to a write data pin of the write buffer's macros, which
+has only the wire between them against a min delay of 0. The detailed
+router's violations were almost all on M4 (metal spacing, end-of-line
+rules, shorts and corner spacing), and it left 200 opens. No
+layout was extracted, so there are no sign-off figures at either corner.
+
 What was run and what was not
 -----------------------------
 
 Synthesis and timing of both builds at the slow corner were run with
 ``make synth`` on the current RTL, and the figures above come from that run.
-The layout flow was taken to global routing on the requester build in the
-earlier tries and in the three floorplan runs above, all on the netlist of
-the RTL before the reset was registered at the top, and the bridge build was
-placed once. Neither build was detail-routed, so no routed netlist exists,
-and ``make pnr`` has not been run on the current RTL.
-``make equiv_requester`` ended with a difference that is not yet
-explained, and ``make equiv_bridge`` was not run. The netlist simulation
-results are given in the section on equivalence and netlist simulation.
+The layout of the requester build was run twice on the current RTL, to global
+routing and to detailed routing, and missed both times. The bridge build was
+not laid out on the current RTL. No routed netlist exists, so neither the
+equivalence check nor the netlist simulation has been run on one.
+``make equiv_requester`` was run on the synthesized netlist and ended with the
+difference explained above, and ``make equiv_bridge`` was not run. The
+netlist simulation of both synthesized netlists is given in the section on
+equivalence and netlist simulation.
