@@ -22,11 +22,11 @@ Missed targets and steps not run
    * - Item
      - State and reason
    * - Layout (``make pnr``)
-     - Missed after two attempts. Neither build has been detail-routed, so there is no DRC count and no sign-off at either corner. The requester build, laid out whole from an earlier netlist, missed after global routing by 304.2 ps of setup (``apb_prdata``) and 230.2 ps of hold (``apb_pready``, ``apb_pslverr``) with 484 tracks of routing overflow. Hold repair found the rows too full for 920 of its fixes. The bridge build was placed only. The APB outputs have since been registered in the RTL, but the layout has not been run again.
+     - Missed after two attempts on the current RTL. The requester build was laid out whole twice. The first run stopped in global routing on congestion (2,018 tracks of overflow at the macro band along one core edge). The second, with a 30 % core, a 10 um core margin and a routability target of 70 %, finished global routing with 937 tracks of overflow, setup met by 315.2 ps and hold missed by 6.0 ps (at an input port into a macro), but detailed routing ended with 7,555 violations, almost all on M4, and unrouted nets. The bridge build was not laid out. No build has sign-off figures at either corner.
    * - Equivalence of the netlists (``make equiv_requester``, ``make equiv_bridge``)
-     - Not passed. With ``rst_n`` named as the reset, ``make equiv_requester`` reported one difference, at ``wdata_in[63]`` of the first ``u_ort.u_ctx`` macro tile in the first cycle after reset (2,069 s, 8.2 GB). The checker marked its counterexample as incomplete and it has not been replayed in simulation, so it is not known whether the netlist is wrong or the reference leaves that write data open while the tile is not written. Earlier runs without the reset gave no answer within 2,100 s. ``make equiv_bridge`` was not run, because one run needs about 9 GB and the requester has not passed. The netlist simulation of both builds passes (``make gls_requester``, ``make gls_bridge``).
+     - Not passed. On the synthesized requester netlist the check reported one difference, at ``wdata_in[63]`` of the first ``u_ort.u_ctx`` tile in the first cycle after reset, and left 418,106 compare points undecided when its budget of 3,600 s ran out (9.8 GB). Replayed in the simulator, the RTL shows X on that bit (an ingress stage register with no reset that can only ever load 0) and the netlist 0, because synthesis chose that power-up value. The tile is not written then, so neither side is wrong, but the proof needs synthesis to keep power-up values or the check to accept them, and a proof unit by unit to finish. ``make equiv_bridge`` was not run, and no routed netlist exists to check.
    * - Hold timing and the fast corner
-     - Only the layout attempts above timed hold and the fast corner. No complete layout has met them.
+     - No layout reached extraction, so hold and the fast corner have been timed only with estimated parasitics, in the layout runs of the requester build.
    * - ``.ci/run`` time
      - The aim is about half an hour. ``.ci/run`` took 37 minutes (2,219 s) on 8 cores while two netlist simulations shared the machine. ``idle_target`` sets that time, because it runs its eight simulations (two builds, two seeds, before and after the idle window) one after another, 34 minutes in all. Running them in parallel would bring it near the next longest targets, the coverage model of the bridge build (19 minutes to compile) and ``perf_bridge`` (11 minutes).
 
