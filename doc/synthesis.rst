@@ -244,12 +244,12 @@ Results on the netlists of ``make synth``.
      - none
    * - ``gls_requester``
      - synthesized, final RTL
-     - GLS_REQUESTER_RESULT
-     - GLS_REQUESTER_TIME
+     - both tests pass
+     - 15 min
    * - ``gls_bridge``
      - synthesized, final RTL
-     - GLS_BRIDGE_RESULT
-     - GLS_BRIDGE_TIME
+     - both tests pass
+     - 32 min
 
 No routed netlist exists (see Layout), so neither target has been run on one.
 The run times were taken on a shared machine under heavy load and include
