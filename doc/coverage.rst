@@ -37,7 +37,7 @@ A coverage point is counted once per source position, so instances and parameter
 Results
 -------
 
-The figures below come from the run of ``make coverage`` inside ``.ci/run``, over the unit benches and the top-level targets of both builds, with the exclusions applied. All 33 cover points were hit, the fewest being ``c_stage_mark_dropped`` (1 hit), ``c_response_meets_timeout`` (3) and ``c_dest_suspect`` (4).
+The figures below come from the run of ``make coverage`` inside ``.ci/run``, over the unit benches and the top-level targets of both builds, with the exclusions applied. All 34 cover points were hit, the fewest being ``c_stage_mark_dropped`` (1 hit) and ``c_response_meets_timeout`` (3). The new point ``c_discard_without_send`` (a TX head discarded in a cycle where it could not launch) was hit 70 times.
 
 .. list-table::
    :header-rows: 1
@@ -46,29 +46,29 @@ The figures below come from the run of ``make coverage`` inside ``.ci/run``, ove
      - Lines
      - Branches
    * - common
-     - 106 of 109 (97.2%)
+     - 109 of 112 (97.3%)
      - 60 of 62 (96.8%)
    * - completer
-     - 273 of 276 (98.9%)
-     - 101 of 104 (97.1%)
+     - 328 of 331 (99.1%)
+     - 123 of 126 (97.6%)
    * - health
      - 201 of 201 (100%)
-     - 75 of 78 (96.2%)
+     - 76 of 78 (97.4%)
    * - ingress
-     - 278 of 278 (100%)
-     - 118 of 118 (100%)
+     - 291 of 291 (100%)
+     - 120 of 120 (100%)
    * - link
-     - 164 of 167 (98.2%)
-     - 116 of 118 (98.3%)
+     - 232 of 232 (100%)
+     - 129 of 130 (99.2%)
    * - ort
-     - 168 of 169 (99.4%)
-     - 82 of 84 (97.6%)
+     - 169 of 169 (100%)
+     - 80 of 80 (100%)
    * - regs
-     - 317 of 317 (100%)
-     - 69 of 72 (95.8%)
+     - 331 of 331 (100%)
+     - 77 of 80 (96.2%)
    * - rob
-     - 369 of 369 (100%)
-     - 163 of 164 (99.4%)
+     - 396 of 396 (100%)
+     - 174 of 176 (98.9%)
    * - rsp_match
      - 98 of 98 (100%)
      - 32 of 32 (100%)
@@ -76,10 +76,10 @@ The figures below come from the run of ``make coverage`` inside ``.ci/run``, ove
      - 182 of 182 (100%)
      - 84 of 86 (97.7%)
    * - Total
-     - 2,156 of 2,166 (99.5%)
-     - 900 of 918 (98.0%)
+     - 2,337 of 2,343 (99.7%)
+     - 955 of 970 (98.5%)
 
-In that run the coverage models of the two tops took 881 s (requester) and 1,110 s (bridge) to compile, while the unit benches, the other CI targets and a netlist simulation shared the 8 cores.
+That run shared the 8 cores with a second ``.ci/run``, a layout and two netlist simulations, so its times are not given.
 
 Exclusions
 ----------

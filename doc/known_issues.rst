@@ -28,7 +28,7 @@ Missed targets and steps not run
    * - Hold timing and the fast corner
      - No layout reached extraction, so hold and the fast corner have been timed only with estimated parasitics, in the layout runs of the requester build.
    * - ``.ci/run`` time
-     - The aim is about half an hour. ``.ci/run`` took 37 minutes (2,219 s) on 8 cores while two netlist simulations shared the machine. ``idle_target`` sets that time, because it runs its eight simulations (two builds, two seeds, before and after the idle window) one after another, 34 minutes in all. Running them in parallel would bring it near the next longest targets, the coverage model of the bridge build (19 minutes to compile) and ``perf_bridge`` (11 minutes).
+     - The aim is about half an hour. The last ``.ci/run`` took 67 minutes on 8 cores, but a second ``.ci/run``, a layout and two netlist simulations shared the machine, so its time alone is not known. ``idle_target`` now runs its eight simulations side by side in make's job pool, and its longest target is ``perf_bridge`` (27 minutes in that run).
 
 Weaknesses
 ----------
