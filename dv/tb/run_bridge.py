@@ -8,7 +8,7 @@ from pathlib import Path
 
 from cocotb_tools.runner import get_results, get_runner
 
-from run_top import read_file_list
+from run_top import in_build, read_file_list
 
 REPO = Path(__file__).resolve().parents[2]
 TB = Path(__file__).resolve().parent
@@ -26,12 +26,13 @@ def gather_sources(top, with_checkers):
     file_list, checker_lists = BUILDS[top]
     sources, includes, defines = read_file_list(REPO / "rtl" / file_list)
     if with_checkers:
-        # A checker binds to its unit, so only checkers of units in this build are taken
+        # A checker binds to its unit, so only checkers of units in this build are
+        # taken. Files shared by the checkers are always taken.
         units = {source.stem for source in sources}
         for name in checker_lists:
             more = read_file_list(REPO / "rtl" / name)
             sources += [source for source in more[0]
-                        if source not in sources and source.stem.removesuffix("_chk") in units]
+                        if source not in sources and in_build(source, units)]
             includes += more[1]
             defines += more[2]
     return sources, includes, defines

@@ -35,6 +35,10 @@ def read_file_list(path):
     return sources, includes, defines
 
 
+def in_build(checker, units):
+    return not checker.stem.endswith("_chk") or checker.stem.removesuffix("_chk") in units
+
+
 def resolve(name, list_file):
     for base in (REPO, list_file.parent):
         candidate = (base / name).resolve()
@@ -58,10 +62,11 @@ def main():
     if not args.no_checkers:
         checker_list = REPO / "rtl" / "atl_checkers.f"
         more = read_file_list(checker_list)
-        # A checker binds to its unit, so only checkers of units in this build are taken
+        # A checker binds to its unit, so only checkers of units in this build are
+        # taken. Files shared by the checkers are always taken.
         units = {source.stem for source in sources}
         sources += [source for source in more[0]
-                    if source not in sources and source.stem.removesuffix("_chk") in units]
+                    if source not in sources and in_build(source, units)]
         includes += more[1]
         defines += more[2]
 

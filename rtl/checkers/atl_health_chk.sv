@@ -26,15 +26,14 @@ module atl_health_chk #(
     input logic                                                       drain_dropped
 );
 
-  // The unit's reset copy has no value before the first reset reaches it, so
-  // the assertions wait for that reset
+  // Assertions wait for the unit's first reset
   logic reset_seen;
-  initial reset_seen = 1'b0;
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      reset_seen <= 1'b1;
-    end
-  end
+
+  atl_reset_seen u_reset_seen (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(reset_seen)
+  );
 
   import atl_pkg::*;
 

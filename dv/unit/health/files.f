@@ -10,5 +10,6 @@ rtl/if/atl_pwr_if.sv
 rtl/common/atl_clock_gate.sv
 rtl/common/atl_rr_pick.sv
 rtl/health/atl_health.sv
+rtl/checkers/atl_reset_seen.sv
 rtl/checkers/atl_health_chk.sv
 dv/unit/health/atl_health_tb.sv

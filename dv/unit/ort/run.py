@@ -20,6 +20,7 @@ SOURCES = [
     "rtl/ort/atl_ort_log.sv",
     "rtl/ort/atl_ort.sv",
     "rtl/rsp_match/atl_rsp_match.sv",
+    "rtl/checkers/atl_reset_seen.sv",
     "rtl/checkers/atl_ort_chk.sv",
     "rtl/checkers/atl_ort_formal_chk.sv",
     "rtl/checkers/atl_rsp_match_chk.sv",

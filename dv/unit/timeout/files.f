@@ -9,5 +9,6 @@ rtl/common/atl_clock_gate.sv
 rtl/timeout/atl_timeout_timebase.sv
 rtl/common/atl_rr_pick.sv
 rtl/timeout/atl_timeout.sv
+rtl/checkers/atl_reset_seen.sv
 rtl/checkers/atl_timeout_chk.sv
 dv/unit/timeout/atl_timeout_tb.sv
