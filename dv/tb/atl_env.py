@@ -16,7 +16,7 @@ from cocotbext.axi.axi_channels import AxiARSource, AxiAWSource, AxiBSink, AxiRS
 from atl_defs import BEAT_BYTES, NUM_TAGS, DestState, ErrCode, MsgType
 from atl_link_model import LinkModel
 from atl_model import Config, ModelError, RequesterModel
-from atl_remote_node import FULL_STROBE, RemoteNode
+from atl_remote_node import FULL_STROBE, Behavior, RemoteNode
 
 REPO = Path(__file__).resolve().parents[2]
 CLOCK_NS = 3
@@ -429,6 +429,18 @@ class Env:
                   + (f"id {left[0].axi_id} addr {left[0].addr:#x} write {left[0].write} tag {left[0].tag}"
                      if left else "AXI sources not idle"))
         return False
+
+    async def full_rate_reads(self, count, limit=20000):
+        """64 B reads to windows 0 to 3 at a fixed 40-cycle round trip; returns the cycles they took."""
+        for window in range(4):
+            self.remote.behavior[window_dest(window)] = Behavior(latency=(40, 40))
+        await self.wait_quiet()
+        start_beats, start = self.axi.r_beats, self.cycle
+        for index in range(count):
+            self.axi.read(index % 32, ((index % 4) << 30) + 0x40 * (index % 512), 0)
+        while self.axi.r_beats - start_beats < count and self.cycle - start < limit and not self.errors:
+            await RisingEdge(self.dut.clk)
+        return self.cycle - start
 
     async def finish(self, quarantined=0, check_counters=True):
         """End of test: everything completed, counters as the model says, every tag back."""

@@ -207,16 +207,8 @@ async def test_reset_mid_traffic(dut):
         await env.set_map(window, True, window_dest(window))
 
     # Full rate afterwards: 64 B reads with a short fixed round trip
-    for window in range(4):
-        env.remote.behavior[window_dest(window)] = Behavior(latency=(40, 40))
-    await env.wait_quiet()
-    start_beats, start = env.axi.r_beats, env.cycle
     count = 1500
-    for index in range(count):
-        env.axi.read(index % 32, ((index % 4) << 30) + 0x40 * (index % 512), 0)
-    while env.axi.r_beats - start_beats < count and env.cycle - start < 20000 and not env.errors:
-        await RisingEdge(dut.clk)
-    span = env.cycle - start
+    span = await env.full_rate_reads(count)
     env.log.info("after reset: %d reads in %d cycles", count, span)
     await env.finish_bridge()
     assert in_flight > 0, "no response was in flight at the reset"

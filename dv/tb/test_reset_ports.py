@@ -481,16 +481,8 @@ async def test_reset_credits(dut):
     await setup(env, session=11)
 
     # Full rate afterwards: 64 B reads with a short fixed round trip
-    for window in range(4):
-        env.remote.behavior[window_dest(window)] = Behavior(latency=(40, 40))
-    await env.wait_quiet()
-    start_beats, start = env.axi.r_beats, env.cycle
     count = 1200
-    for index in range(count):
-        env.axi.read(index % 32, ((index % 4) << 30) + 0x40 * (index % 512), 0)
-    while env.axi.r_beats - start_beats < count and env.cycle - start < 20000 and not env.errors:
-        await RisingEdge(dut.clk)
-    span_cycles = env.cycle - start
+    span_cycles = await env.full_rate_reads(count)
     await env.finish_bridge()
     env.log.info("credits before the reset %s, after it VC 0 %s, VC 1 %s, beats taken %s; "
                  "%d reads in %d cycles", before, vc0[:40], vc1[:40], taken, count, span_cycles)
