@@ -22,6 +22,7 @@ rtl/if/atl_walk_if.sv
 rtl/common/atl_clock_gate.sv
 rtl/common/atl_reset.sv
 rtl/common/atl_fifo.sv
+rtl/common/atl_read_stage.sv
 rtl/common/atl_fifo_ram.sv
 rtl/common/atl_ram_1p.sv
 rtl/common/atl_ram_1r1w.sv

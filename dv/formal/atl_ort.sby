@@ -30,6 +30,7 @@ files.f
 ../../rtl/if/atl_tagstate_if.sv
 atl_clock_gate_ungated.sv
 ../../rtl/common/atl_ram_1r1w.sv
+../../rtl/common/atl_read_stage.sv
 ../../rtl/common/atl_fifo_ram.sv
 ../../rtl/ort/atl_ort_state.sv
 ../../rtl/ort/atl_ort_free.sv

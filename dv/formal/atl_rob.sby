@@ -40,6 +40,7 @@ rob_files.f
 atl_clock_gate_ungated.sv
 ../../rtl/common/atl_ram_1r1w.sv
 ../../rtl/common/atl_fifo.sv
+../../rtl/common/atl_read_stage.sv
 ../../rtl/common/atl_fifo_ram.sv
 ../../rtl/rob/atl_rob_list.sv
 ../../rtl/rob/atl_rob_rd.sv

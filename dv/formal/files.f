@@ -10,6 +10,7 @@ atl_log_if.sv
 atl_tagstate_if.sv
 atl_clock_gate_ungated.sv
 atl_ram_1r1w.sv
+atl_read_stage.sv
 atl_fifo_ram.sv
 atl_ort_state.sv
 atl_ort_free.sv

@@ -8,6 +8,7 @@ atl_pwr_if.sv
 atl_clock_gate_ungated.sv
 atl_ram_1r1w.sv
 atl_fifo.sv
+atl_read_stage.sv
 atl_fifo_ram.sv
 atl_rob_list.sv
 atl_rob_rd.sv

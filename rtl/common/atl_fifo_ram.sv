@@ -2,8 +2,8 @@
 // full throughput. Reads are issued one cycle ahead into the output stage, so the
 // RAM sits still while the FIFO is empty or its output stage is full.
 module atl_fifo_ram #(
-    parameter int unsigned DEPTH = 512,
-    parameter int unsigned WIDTH = 9,
+    parameter  int unsigned DEPTH = 512,
+    parameter  int unsigned WIDTH = 9,
     localparam int unsigned CNT_W = $clog2(DEPTH + 3),
     localparam int unsigned PTR_W = $clog2(DEPTH)
 ) (
@@ -23,26 +23,14 @@ module atl_fifo_ram #(
   logic [CNT_W-1:0] ram_count;
   logic             push;
   logic             ram_rd;
-  logic             rd_pending;
+  logic             rd_room;
   logic [WIDTH-1:0] ram_rd_data;
+  logic [      1:0] stage_held;
 
-  // Output stage: two entries so a read in flight always has room
-  logic [1:0]       stage_valid;
-  logic [WIDTH-1:0] stage_data[2];
-  logic [1:0]       stage_count;
-  logic             pop;
-
-  assign stage_count = {1'b0, stage_valid[0]} + {1'b0, stage_valid[1]};
-  assign out_valid   = stage_valid[0];
-  assign out_data    = stage_data[0];
-  assign pop         = out_valid & out_ready;
-  assign in_ready    = (ram_count != CNT_W'(DEPTH));
-  assign push        = in_valid & in_ready;
-  assign count       = ram_count + CNT_W'(stage_count) + CNT_W'(rd_pending);
-
-  // Read ahead when the output stage will have room for it
-  assign ram_rd = (ram_count != '0) &&
-      ((2'(stage_count) + 2'(rd_pending) - 2'(pop)) < 2'd2);
+  assign in_ready = (ram_count != CNT_W'(DEPTH));
+  assign push     = in_valid & in_ready;
+  assign ram_rd   = (ram_count != '0) && rd_room;
+  assign count    = ram_count + CNT_W'(stage_held);
 
   atl_ram_1r1w #(
       .WORDS(DEPTH),
@@ -61,10 +49,9 @@ module atl_fifo_ram #(
   // Pointers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr     <= '0;
-      rd_ptr     <= '0;
-      ram_count  <= '0;
-      rd_pending <= 1'b0;
+      wr_ptr    <= '0;
+      rd_ptr    <= '0;
+      ram_count <= '0;
     end else begin
       if (push) begin
         wr_ptr <= (wr_ptr == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr + 1'b1;
@@ -75,64 +62,21 @@ module atl_fifo_ram #(
       if (push != ram_rd) begin
         ram_count <= push ? ram_count + 1'b1 : ram_count - 1'b1;
       end
-      rd_pending <= ram_rd;
     end
   end
 
-  // Output stage, entry 0 is the head
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid <= '0;
-    end else begin
-      unique case ({
-        rd_pending, pop
-      })
-        2'b10: begin
-          if (stage_valid[0]) begin
-            stage_valid[1] <= 1'b1;
-          end else begin
-            stage_valid[0] <= 1'b1;
-          end
-        end
-        2'b01: begin
-          stage_valid[0] <= stage_valid[1];
-          stage_valid[1] <= 1'b0;
-        end
-        2'b11: begin
-          stage_valid[0] <= 1'b1;
-          stage_valid[1] <= stage_valid[1];
-        end
-        default: begin
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    unique case ({
-      rd_pending, pop
-    })
-      2'b10: begin
-        if (stage_valid[0]) begin
-          stage_data[1] <= ram_rd_data;
-        end else begin
-          stage_data[0] <= ram_rd_data;
-        end
-      end
-      2'b01: begin
-        stage_data[0] <= stage_data[1];
-      end
-      2'b11: begin
-        if (stage_valid[1]) begin
-          stage_data[0] <= stage_data[1];
-          stage_data[1] <= ram_rd_data;
-        end else begin
-          stage_data[0] <= ram_rd_data;
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
+  atl_read_stage #(
+      .WIDTH(WIDTH)
+  ) u_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rd_en    (ram_rd),
+      .rd_room  (rd_room),
+      .rd_data  (ram_rd_data),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_data),
+      .held     (stage_held)
+  );
 
 endmodule

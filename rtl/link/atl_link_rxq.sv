@@ -29,9 +29,9 @@ module atl_link_rxq #(
   logic [CNT_W-1:0] ram_count;
   logic [      1:0] push_count;
   logic             ram_rd;
-  logic             rd_pending;
+  logic             rd_room;
   logic             rd_bank;
-  logic             pop;
+  logic [      1:0] stage_held;
 
   // First and second write of the cycle, in arrival order
   logic             first_valid;
@@ -86,28 +86,19 @@ module atl_link_rxq #(
     );
   end
 
-  // Output stage, entry 0 is the head
-  logic [      1:0] stage_valid;
-  logic [WIDTH-1:0] stage_data  [2];
-  logic [      1:0] stage_count;
   logic [WIDTH-1:0] ram_rd_data;
 
   assign ram_rd_data = bank_rd_data[rd_bank];
-  assign stage_count = {1'b0, stage_valid[0]} + {1'b0, stage_valid[1]};
-  assign out_valid   = stage_valid[0];
-  assign out_data    = stage_data[0];
-  assign pop         = out_valid & out_ready;
-  assign count       = ram_count + CNT_W'(stage_count) + CNT_W'(rd_pending);
-  assign ram_rd      = (ram_count != '0) && ((stage_count + 2'(rd_pending) - 2'(pop)) < 2'd2);
+  assign ram_rd      = (ram_count != '0) && rd_room;
+  assign count       = ram_count + CNT_W'(stage_held);
 
   // Pointers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr     <= '0;
-      rd_ptr     <= '0;
-      ram_count  <= '0;
-      rd_pending <= 1'b0;
-      rd_bank    <= 1'b0;
+      wr_ptr    <= '0;
+      rd_ptr    <= '0;
+      ram_count <= '0;
+      rd_bank   <= 1'b0;
     end else begin
       if (first_valid) begin
         wr_ptr <= second_valid ? ((wr_ptr_next == PTR_W'(DEPTH - 1)) ? '0 : wr_ptr_next + 1'b1) :
@@ -120,62 +111,21 @@ module atl_link_rxq #(
       if (first_valid | ram_rd) begin
         ram_count <= ram_count + CNT_W'(push_count) - CNT_W'(ram_rd);
       end
-      if (ram_rd | rd_pending) begin
-        rd_pending <= ram_rd;
-      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      stage_valid <= '0;
-    end else if (rd_pending | pop) begin
-      unique case ({
-        rd_pending, pop
-      })
-        2'b10: begin
-          if (stage_valid[0]) begin
-            stage_valid[1] <= 1'b1;
-          end else begin
-            stage_valid[0] <= 1'b1;
-          end
-        end
-        2'b01: begin
-          stage_valid[0] <= stage_valid[1];
-          stage_valid[1] <= 1'b0;
-        end
-        default: begin
-          stage_valid[0] <= 1'b1;
-        end
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    unique case ({
-      rd_pending, pop
-    })
-      2'b10: begin
-        if (stage_valid[0]) begin
-          stage_data[1] <= ram_rd_data;
-        end else begin
-          stage_data[0] <= ram_rd_data;
-        end
-      end
-      2'b01: begin
-        stage_data[0] <= stage_data[1];
-      end
-      2'b11: begin
-        if (stage_valid[1]) begin
-          stage_data[0] <= stage_data[1];
-          stage_data[1] <= ram_rd_data;
-        end else begin
-          stage_data[0] <= ram_rd_data;
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
+  atl_read_stage #(
+      .WIDTH(WIDTH)
+  ) u_stage (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rd_en    (ram_rd),
+      .rd_room  (rd_room),
+      .rd_data  (ram_rd_data),
+      .out_valid(out_valid),
+      .out_ready(out_ready),
+      .out_data (out_data),
+      .held     (stage_held)
+  );
 
 endmodule

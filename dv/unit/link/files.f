@@ -4,6 +4,7 @@ rtl/if/atl_pwr_if.sv
 rtl/if/atl_tagstate_if.sv
 rtl/common/atl_ram_1r1w.sv
 rtl/common/atl_reset.sv
+rtl/common/atl_read_stage.sv
 rtl/link/atl_link_rxq.sv
 rtl/link/atl_link_rx.sv
 rtl/link/atl_link_tx.sv

@@ -14,6 +14,7 @@ SOURCES = [
     *sorted(str(p.relative_to(ROOT)) for p in (ROOT / "rtl/if").glob("*.sv")),
     "rtl/common/atl_clock_gate.sv",
     "rtl/common/atl_ram_1r1w.sv",
+    "rtl/common/atl_read_stage.sv",
     "rtl/common/atl_fifo_ram.sv",
     "rtl/ort/atl_ort_state.sv",
     "rtl/ort/atl_ort_free.sv",

@@ -7,6 +7,7 @@ rtl/if/atl_axi_if.sv
 rtl/if/atl_pwr_if.sv
 rtl/common/atl_ram_1r1w.sv
 rtl/common/atl_fifo.sv
+rtl/common/atl_read_stage.sv
 rtl/common/atl_fifo_ram.sv
 rtl/common/atl_clock_gate.sv
 rtl/rob/atl_rob_list.sv
