@@ -205,7 +205,7 @@ module atl_ingress_tx #(
   // Message header, session taken at send
   always_comb begin
     head_hdr         = '0;
-    head_hdr.tag     = 9'(head.tag);
+    head_hdr.tag     = HDR_TAG_W'(head.tag);
     head_hdr.gen     = head.gen;
     head_hdr.session = session;
     head_hdr.src     = src_node;

@@ -38,22 +38,25 @@ module atl_link_rx #(
 
   localparam int unsigned OWED0_W = $clog2(RX_DEPTH_VC0 + 1);
   localparam int unsigned OWED1_W = $clog2(RX_DEPTH_VC1 + 1);
-  localparam int unsigned HDR_TAG_W = 9;
-  localparam int unsigned HDR_ADDR_W = 64;
-  localparam int unsigned PROT_W = 3;
 
   // Queue entries hold only the fields that their reader uses, because a RAM
   // column that nothing reads is still built and then removed by synthesis.
-  // The matcher reads no request field of a response, and no byte enables.
+  // Both readers use the message fields, the matcher adds the status and the
+  // completer the request fields. Neither reads the destination.
   typedef struct packed {
     logic [MARKER_W-1:0]  marker;
-    rsp_status_e          status;
     logic [LEN_W-1:0]     len;
     logic [NODE_W-1:0]    src;
     logic [SESSION_W-1:0] session;
     logic [GEN_W-1:0]     gen;
     logic [HDR_TAG_W-1:0] tag;
     msg_type_e            mtype;
+  } msg_fields_t;
+
+  // The matcher reads no request field of a response, and no byte enables
+  typedef struct packed {
+    rsp_status_e status;
+    msg_fields_t msg;
   } rsp_fields_t;
 
   typedef struct packed {
@@ -63,18 +66,11 @@ module atl_link_rx #(
     logic [DATA_W-1:0] data;
   } rsp_entry_t;
 
-  // The completer reads neither the destination nor the status of a request
   typedef struct packed {
     logic [HDR_ADDR_W-1:0] addr;
     logic [PROT_W-1:0]     prot;
-    logic [MARKER_W-1:0]   marker;
-    logic [LEN_W-1:0]      len;
     logic [CLASS_W-1:0]    tclass;
-    logic [NODE_W-1:0]     src;
-    logic [SESSION_W-1:0]  session;
-    logic [GEN_W-1:0]      gen;
-    logic [HDR_TAG_W-1:0]  tag;
-    msg_type_e             mtype;
+    msg_fields_t           msg;
   } req_fields_t;
 
   typedef struct packed {
@@ -98,12 +94,12 @@ module atl_link_rx #(
     return beats_m1;
   endfunction
 
-  // Each takes the whole header and keeps the fields that its reader uses
+  // Message fields from a whole header, and back into a header whose other
+  // fields are zero
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic rsp_fields_t rsp_fields_of(atl_hdr_t hdr);
-    rsp_fields_t fields;
+  function automatic msg_fields_t msg_fields_of(atl_hdr_t hdr);
+    msg_fields_t fields;
     fields.marker  = hdr.marker;
-    fields.status  = hdr.status;
     fields.len     = hdr.len;
     fields.src     = hdr.src;
     fields.session = hdr.session;
@@ -114,20 +110,22 @@ module atl_link_rx #(
   endfunction
 
   function automatic req_fields_t req_fields_of(atl_hdr_t hdr);
-    req_fields_t fields;
-    fields.addr    = hdr.addr;
-    fields.prot    = hdr.prot;
-    fields.marker  = hdr.marker;
-    fields.len     = hdr.len;
-    fields.tclass  = hdr.tclass;
-    fields.src     = hdr.src;
-    fields.session = hdr.session;
-    fields.gen     = hdr.gen;
-    fields.tag     = hdr.tag;
-    fields.mtype   = hdr.mtype;
-    return fields;
+    return '{addr: hdr.addr, prot: hdr.prot, tclass: hdr.tclass, msg: msg_fields_of(hdr)};
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic atl_hdr_t hdr_of(msg_fields_t fields);
+    atl_hdr_t hdr;
+    hdr         = '0;
+    hdr.marker  = fields.marker;
+    hdr.len     = fields.len;
+    hdr.src     = fields.src;
+    hdr.session = fields.session;
+    hdr.gen     = fields.gen;
+    hdr.tag     = fields.tag;
+    hdr.mtype   = fields.mtype;
+    return hdr;
+  endfunction
 
   atl_hdr_t                data_hdr;
   atl_hdr_t                lane_hdr;
@@ -154,7 +152,7 @@ module atl_link_rx #(
   assign vc1_entry = '{
           sop: lk_rx_d_sop,
           eop: lk_rx_d_eop,
-          hdr: rsp_fields_of(data_hdr),
+          hdr: '{status: data_hdr.status, msg: msg_fields_of(data_hdr)},
           data: lk_rx_d_data
       };
 
@@ -177,25 +175,20 @@ module atl_link_rx #(
   );
 
   always_comb begin
-    rsp.hdr         = '0;
-    rsp.hdr.marker  = vc1_head.hdr.marker;
-    rsp.hdr.status  = vc1_head.hdr.status;
-    rsp.hdr.len     = vc1_head.hdr.len;
-    rsp.hdr.src     = vc1_head.hdr.src;
-    rsp.hdr.session = vc1_head.hdr.session;
-    rsp.hdr.gen     = vc1_head.hdr.gen;
-    rsp.hdr.tag     = vc1_head.hdr.tag;
-    rsp.hdr.mtype   = vc1_head.hdr.mtype;
+    rsp.hdr        = hdr_of(vc1_head.hdr.msg);
+    rsp.hdr.status = vc1_head.hdr.status;
   end
 
-  assign rsp.valid    = vc1_valid;
-  assign rsp.sop      = vc1_head.sop;
-  assign rsp.eop      = vc1_head.eop;
-  assign rsp.vc       = 1'(VC_RSP);
-  assign rsp.beats_m1 = beats_m1_of(vc1_head.hdr.mtype, vc1_head.hdr.status, vc1_head.hdr.len);
-  assign rsp.data     = vc1_head.data;
-  assign rsp.be       = '0;
-  assign vc1_pop      = vc1_valid & rsp.ready;
+  assign rsp.valid = vc1_valid;
+  assign rsp.sop = vc1_head.sop;
+  assign rsp.eop = vc1_head.eop;
+  assign rsp.vc = 1'(VC_RSP);
+  assign rsp.beats_m1 = beats_m1_of(
+      vc1_head.hdr.msg.mtype, vc1_head.hdr.status, vc1_head.hdr.msg.len
+  );
+  assign rsp.data = vc1_head.data;
+  assign rsp.be = '0;
+  assign vc1_pop = vc1_valid & rsp.ready;
 
   // Requests to the completer, or dropped in the requester build
   if (HAS_COMPLETER) begin : g_inbound
@@ -241,24 +234,17 @@ module atl_link_rx #(
     );
 
     always_comb begin
-      inb.hdr         = '0;
-      inb.hdr.addr    = head.hdr.addr;
-      inb.hdr.prot    = head.hdr.prot;
-      inb.hdr.marker  = head.hdr.marker;
-      inb.hdr.len     = head.hdr.len;
-      inb.hdr.tclass  = head.hdr.tclass;
-      inb.hdr.src     = head.hdr.src;
-      inb.hdr.session = head.hdr.session;
-      inb.hdr.gen     = head.hdr.gen;
-      inb.hdr.tag     = head.hdr.tag;
-      inb.hdr.mtype   = head.hdr.mtype;
+      inb.hdr        = hdr_of(head.hdr.msg);
+      inb.hdr.addr   = head.hdr.addr;
+      inb.hdr.prot   = head.hdr.prot;
+      inb.hdr.tclass = head.hdr.tclass;
     end
 
     assign inb.valid    = vc0_valid;
     assign inb.sop      = head.sop;
     assign inb.eop      = head.eop;
     assign inb.vc       = 1'(VC_REQ);
-    assign inb.beats_m1 = (head.hdr.mtype == MSG_WR_REQ) ? head.hdr.len : '0;
+    assign inb.beats_m1 = (head.hdr.msg.mtype == MSG_WR_REQ) ? head.hdr.msg.len : '0;
     assign inb.data     = head.data;
     assign inb.be       = head.be;
     assign vc0_pop      = vc0_valid & inb.ready;

@@ -34,11 +34,17 @@ package atl_pkg;
 
   // Link message
   localparam int unsigned HDR_W = 128;
+  localparam int unsigned HDR_ADDR_W = 64;
+  localparam int unsigned HDR_RESERVED_W = 13;
+  localparam int unsigned PROT_W = 3;
+  localparam int unsigned STATUS_W = 2;
+  localparam int unsigned HDR_TAG_W = 9;
+  localparam int unsigned MSG_TYPE_W = 3;
   localparam int unsigned BEAT_W = HDR_W + DATA_W + STRB_W;
   localparam int unsigned VC_REQ = 0;
   localparam int unsigned VC_RSP = 1;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [MSG_TYPE_W-1:0] {
     MSG_RD_REQ = 3'd0,
     MSG_WR_REQ = 3'd1,
     MSG_DRAIN_MARKER = 3'd2,
@@ -47,7 +53,7 @@ package atl_pkg;
     MSG_DRAIN_ANSWER = 3'd6
   } msg_type_e;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [STATUS_W-1:0] {
     RSP_OKAY = 2'd0,
     RSP_SLVERR = 2'd1,
     RSP_DECERR = 2'd2,
@@ -56,19 +62,19 @@ package atl_pkg;
 
   // Bit positions are fixed by the interface specification, section Message header
   typedef struct packed {
-    logic [63:0]          addr;      // 127:64
-    logic [12:0]          reserved;  // 63:51
-    logic [2:0]           prot;      // 50:48
-    logic [MARKER_W-1:0]  marker;    // 47:46
-    rsp_status_e          status;    // 45:44
-    logic [LEN_W-1:0]     len;       // 43:42, beats minus one
-    logic [CLASS_W-1:0]   tclass;    // 41:40
-    logic [NODE_W-1:0]    dst;       // 39:30
-    logic [NODE_W-1:0]    src;       // 29:20
-    logic [SESSION_W-1:0] session;   // 19:16
-    logic [GEN_W-1:0]     gen;       // 15:12
-    logic [8:0]           tag;       // 11:3
-    msg_type_e            mtype;     // 2:0
+    logic [HDR_ADDR_W-1:0]     addr;      // 127:64
+    logic [HDR_RESERVED_W-1:0] reserved;  // 63:51
+    logic [PROT_W-1:0]         prot;      // 50:48
+    logic [MARKER_W-1:0]       marker;    // 47:46
+    rsp_status_e               status;    // 45:44
+    logic [LEN_W-1:0]          len;       // 43:42, beats minus one
+    logic [CLASS_W-1:0]        tclass;    // 41:40
+    logic [NODE_W-1:0]         dst;       // 39:30
+    logic [NODE_W-1:0]         src;       // 29:20
+    logic [SESSION_W-1:0]      session;   // 19:16
+    logic [GEN_W-1:0]          gen;       // 15:12
+    logic [HDR_TAG_W-1:0]      tag;       // 11:3
+    msg_type_e                 mtype;     // 2:0
   } atl_hdr_t;
 
   typedef enum logic {

@@ -23,7 +23,7 @@ module atl_rsp_match #(
   localparam int unsigned TOKEN_W = TAG_W + 1;
   localparam int unsigned DEST_W = $clog2(NUM_DEST);
   localparam int unsigned LEN_W = atl_pkg::LEN_W;
-  localparam int unsigned HDR_TAG_W = 9;
+  localparam int unsigned HDR_TAG_W = atl_pkg::HDR_TAG_W;
 
   typedef enum logic [1:0] {
     KIND_RESPONSE,
