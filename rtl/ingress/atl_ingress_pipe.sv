@@ -85,6 +85,13 @@ module atl_ingress_pipe #(
   localparam int unsigned AR_DEPTH = 2;
   localparam int unsigned AR_CNT_W = $clog2(AR_DEPTH + 1);
 
+  // The window shift tops out at 63, so the offset within a window never sets
+  // bit 63, and stage 2 resolves only the first four error codes. Stages 2 and
+  // 3 keep just the bits that can be set, because synthesis ties off a register
+  // without reset that only ever loads zero.
+  localparam int unsigned OFFSET_W = AXI_ADDR_W - 1;
+  localparam int unsigned STAGE_CODE_W = 2;
+
   typedef logic [MAX_BEATS-1:0][SLOT_W-1:0] slots_t;
 
   typedef struct packed {
@@ -117,19 +124,19 @@ module atl_ingress_pipe #(
     slots_t              slots;
     logic                outside;
     logic [WINDOW_W-1:0] window;
-    logic [63:0]         addr;
+    logic [OFFSET_W-1:0] addr;
   } s2_t;
 
   typedef struct packed {
-    logic               write;
-    logic [ID_W-1:0]    id;
-    logic [7:0]         axi_len;
-    logic [2:0]         prot;
-    slots_t             slots;
-    err_code_e          code;
-    logic [DEST_W-1:0]  dest;
-    logic [CLASS_W-1:0] tclass;
-    logic [63:0]        addr;
+    logic                    write;
+    logic [ID_W-1:0]         id;
+    logic [7:0]              axi_len;
+    logic [2:0]              prot;
+    slots_t                  slots;
+    logic [STAGE_CODE_W-1:0] code;
+    logic [DEST_W-1:0]       dest;
+    logic [CLASS_W-1:0]      tclass;
+    logic [OFFSET_W-1:0]     addr;
   } s3_t;
 
   typedef struct packed {
@@ -191,7 +198,7 @@ module atl_ingress_pipe #(
 
   // Stage 1 address decode
   logic       [           63:0] window_full;
-  logic       [           63:0] addr_mask;
+  logic       [   OFFSET_W-1:0] addr_mask;
   logic                         outside;
 
   // Stage 3 decisions
@@ -200,6 +207,7 @@ module atl_ingress_pipe #(
   logic                         rsv_ok;
   logic                         link_go;
   logic                         local_go;
+  err_code_e                    stage_code;
   err_code_e                    local_code;
 
   // Aperture offset with the borrow in bit 64. Synthesis builds a plain 65-bit
@@ -311,7 +319,7 @@ module atl_ingress_pipe #(
 
   // Stage 1 window and map read
   assign window_full = s1.offset >> window_shift;
-  assign addr_mask = ~({64{1'b1}} << window_shift);
+  assign addr_mask = ~({OFFSET_W{1'b1}} << window_shift);
   assign outside = s1.below || (window_full[63:WINDOW_W] != '0);
 
   always_comb begin
@@ -324,7 +332,7 @@ module atl_ingress_pipe #(
     s2_in.slots     = s1.slots;
     s2_in.outside   = outside;
     s2_in.window    = window_full[WINDOW_W-1:0];
-    s2_in.addr      = s1.offset & addr_mask;
+    s2_in.addr      = s1.offset[OFFSET_W-1:0] & addr_mask;
   end
 
   // Register accesses take the map port for one cycle and hold stage 1
@@ -420,13 +428,13 @@ module atl_ingress_pipe #(
     s3_in.tclass  = class_table[s2.id];
     s3_in.addr    = s2.addr;
     if (!s2.supported) begin
-      s3_in.code = ERR_UNSUPPORTED;
+      s3_in.code = STAGE_CODE_W'(ERR_UNSUPPORTED);
     end else if (s2.outside || !map_entry.valid) begin
-      s3_in.code = ERR_DECODE;
+      s3_in.code = STAGE_CODE_W'(ERR_DECODE);
     end else if (down(hl_map.state)) begin
-      s3_in.code = ERR_DEST_FAILED;
+      s3_in.code = STAGE_CODE_W'(ERR_DEST_FAILED);
     end else begin
-      s3_in.code = ERR_NONE;
+      s3_in.code = STAGE_CODE_W'(ERR_NONE);
     end
   end
 
@@ -435,14 +443,15 @@ module atl_ingress_pipe #(
   // Stage 3 allocation
   assign hl_alloc.dest = s3.dest;
   assign dest_down = down(hl_alloc.state);
+  assign stage_code = err_code_e'(ERR_W'(s3.code));
 
   // An empty free list is waited out unless every tag in use is quarantined
-  assign link_wanted = (s3.code == ERR_NONE) && !dest_down &&
+  assign link_wanted = (stage_code == ERR_NONE) && !dest_down &&
       (alloc.free_valid || !alloc.all_quarantined);
 
   always_comb begin
-    if (s3.code != ERR_NONE) begin
-      local_code = s3.code;
+    if (stage_code != ERR_NONE) begin
+      local_code = stage_code;
     end else if (dest_down) begin
       local_code = ERR_DEST_FAILED;
     end else begin
@@ -464,7 +473,7 @@ module atl_ingress_pipe #(
   assign alloc.dest = s3.dest;
   assign alloc.tclass = s3.tclass;
   assign alloc.prot = s3.prot;
-  assign alloc.addr = s3.addr;
+  assign alloc.addr = AXI_ADDR_W'(s3.addr);
 
   assign rob.append_valid = s3_adv;
   assign rob.append_token = link_go ? {1'b0, alloc.free_tag} : rob.local_token;
@@ -487,7 +496,7 @@ module atl_ingress_pipe #(
   assign push_tclass = s3.tclass;
   assign push_len = s3.axi_len[LEN_W-1:0];
   assign push_prot = s3.prot;
-  assign push_addr = s3.addr;
+  assign push_addr = AXI_ADDR_W'(s3.addr);
   assign push_slots = s3.slots;
 
   // Unsupported writes never buffered their beats

@@ -38,6 +38,69 @@ module atl_link_tx #(
     OWNER_CPL  = 2'd2
   } owner_e;
 
+  // Header split by whether a request can set the field. Requests leave the
+  // reserved field and the status at zero, and their type codes have the top
+  // bit clear, which marks a response.
+  typedef struct packed {
+    logic [HDR_ADDR_W-1:0] addr;
+    logic [PROT_W-1:0]     prot;
+    logic [MARKER_W-1:0]   marker;
+    logic [LEN_W-1:0]      len;
+    logic [CLASS_W-1:0]    tclass;
+    logic [NODE_W-1:0]     dst;
+    logic [NODE_W-1:0]     src;
+    logic [SESSION_W-1:0]  session;
+    logic [GEN_W-1:0]      gen;
+    logic [HDR_TAG_W-1:0]  tag;
+    logic [MSG_TYPE_W-2:0] mtype;
+  } req_fields_t;
+
+  typedef struct packed {
+    logic [HDR_RESERVED_W-1:0] reserved;
+    rsp_status_e               status;
+    logic                      response;
+  } rsp_fields_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic req_fields_t req_fields_of(atl_hdr_t hdr);
+    req_fields_t fields;
+    fields.addr    = hdr.addr;
+    fields.prot    = hdr.prot;
+    fields.marker  = hdr.marker;
+    fields.len     = hdr.len;
+    fields.tclass  = hdr.tclass;
+    fields.dst     = hdr.dst;
+    fields.src     = hdr.src;
+    fields.session = hdr.session;
+    fields.gen     = hdr.gen;
+    fields.tag     = hdr.tag;
+    fields.mtype   = hdr.mtype[MSG_TYPE_W-2:0];
+    return fields;
+  endfunction
+
+  function automatic rsp_fields_t rsp_fields_of(atl_hdr_t hdr);
+    return '{reserved: hdr.reserved, status: hdr.status, response: hdr.mtype[MSG_TYPE_W-1]};
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic atl_hdr_t hdr_of(req_fields_t req, rsp_fields_t rsp);
+    atl_hdr_t hdr;
+    hdr.addr     = req.addr;
+    hdr.reserved = rsp.reserved;
+    hdr.prot     = req.prot;
+    hdr.marker   = req.marker;
+    hdr.status   = rsp.status;
+    hdr.len      = req.len;
+    hdr.tclass   = req.tclass;
+    hdr.dst      = req.dst;
+    hdr.src      = req.src;
+    hdr.session  = req.session;
+    hdr.gen      = req.gen;
+    hdr.tag      = req.tag;
+    hdr.mtype    = msg_type_e'({rsp.response, req.mtype});
+    return hdr;
+  endfunction
+
   owner_e                owner;
   logic   [CREDIT_W-1:0] credit_vc0;
   logic   [CREDIT_W-1:0] credit_vc1;
@@ -143,19 +206,74 @@ module atl_link_tx #(
     end
   end
 
+  // Header flops
+  atl_hdr_t                  d_hdr;
+  req_fields_t               d_req_q;
+  req_fields_t               h_req_q;
+  rsp_fields_t               h_rsp_q;
+  logic [HDR_RESERVED_W-1:0] d_reserved_q;
+  rsp_status_e               d_status_q;
+  logic                      d_response_q;
+
+  assign d_hdr = req_accept ? req_data.hdr : cpl_data.hdr;
+
   always_ff @(posedge clk) begin
     if (data_load) begin
       tl_tx_d_sop  <= req_accept ? req_data.sop : cpl_data.sop;
       tl_tx_d_eop  <= req_accept ? req_data.eop : cpl_data.eop;
-      tl_tx_d_vc   <= req_accept ? 1'(VC_REQ) : 1'(VC_RSP);
-      tl_tx_d_hdr  <= req_accept ? req_data.hdr : cpl_data.hdr;
+      d_req_q      <= req_fields_of(d_hdr);
       tl_tx_d_data <= req_accept ? req_data.data : cpl_data.data;
       tl_tx_d_be   <= req_accept ? req_data.be : cpl_data.be;
     end
     if (hdr_accept) begin
-      tl_tx_h_hdr <= req_hdr.hdr;
+      h_req_q <= req_fields_of(req_hdr.hdr);
     end
   end
+
+  // Fields that only ever load zero are reset: the reserved field, the response
+  // fields of the header lane and, in the requester build, those of the data
+  // lane and its VC. Synthesis ties such a flop to its value at power-up, and
+  // without a reset the RTL would hold X there instead.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      d_reserved_q <= '0;
+      h_rsp_q      <= '0;
+    end else begin
+      if (data_load) begin
+        d_reserved_q <= d_hdr.reserved;
+      end
+      if (hdr_accept) begin
+        h_rsp_q <= rsp_fields_of(req_hdr.hdr);
+      end
+    end
+  end
+
+  if (HAS_COMPLETER) begin : g_rsp_data
+    always_ff @(posedge clk) begin
+      if (data_load) begin
+        tl_tx_d_vc   <= req_accept ? 1'(VC_REQ) : 1'(VC_RSP);
+        d_status_q   <= d_hdr.status;
+        d_response_q <= d_hdr.mtype[MSG_TYPE_W-1];
+      end
+    end
+  end else begin : g_req_data
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        tl_tx_d_vc   <= 1'(VC_REQ);
+        d_status_q   <= RSP_OKAY;
+        d_response_q <= 1'b0;
+      end else if (data_load) begin
+        tl_tx_d_vc   <= req_accept ? 1'(VC_REQ) : 1'(VC_RSP);
+        d_status_q   <= d_hdr.status;
+        d_response_q <= d_hdr.mtype[MSG_TYPE_W-1];
+      end
+    end
+  end
+
+  assign tl_tx_d_hdr = hdr_of(
+      d_req_q, '{reserved: d_reserved_q, status: d_status_q, response: d_response_q}
+  );
+  assign tl_tx_h_hdr = hdr_of(h_req_q, h_rsp_q);
 
   assign busy = req_hdr.valid | req_data.valid | (HAS_COMPLETER & cpl_data.valid) |
       (owner != OWNER_NONE) | tl_tx_d_valid | tl_tx_h_valid;

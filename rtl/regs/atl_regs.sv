@@ -185,6 +185,7 @@ module atl_regs #(
   endfunction
 
   // APB decode
+  logic [11:2] word_addr;
   logic [11:0] addr;
   logic        access;
   logic        tbl_hit;
@@ -200,11 +201,14 @@ module atl_regs #(
   // The address is taken in every selected cycle, so the decode starts from a
   // flop in the first access cycle. It has no reset and also loads in reset,
   // because an access held across a reset is decoded as new when the reset ends.
+  // Only the word address is held, since a byte offset flop would load zero only.
   always_ff @(posedge clk) begin
     if (apb_psel) begin
-      addr <= {apb_paddr[11:2], 2'b00};
+      word_addr <= apb_paddr[11:2];
     end
   end
+
+  assign addr = {word_addr, 2'b00};
 
   assign access = apb_psel & apb_penable;
   assign tbl_hit = (addr == ADDR_TBL_DATA);
@@ -414,13 +418,21 @@ module atl_regs #(
     cfg.local_epoch_ticks = local_epoch_ticks_q;
   end
 
-  // Table access
-  logic [ 9:0] tbl_index_q;
-  logic        tbl_sel_q;
-  logic        tbl_write_q;
-  logic [15:0] tbl_wdata_q;
-  logic [15:0] tbl_rdata_q;
-  logic        tbl_start;
+  // Table access. An answer holds a class or a destination with its valid
+  // bit, so only those bits are kept, and the upper answer bits are always zero.
+  localparam int unsigned TBL_RDATA_W = DEST_W + 1;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_tbl_rdata;
+  assign unused_tbl_rdata = ^tbl.ack_rdata[15:TBL_RDATA_W];
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic [            9:0] tbl_index_q;
+  logic                   tbl_sel_q;
+  logic                   tbl_write_q;
+  logic [           15:0] tbl_wdata_q;
+  logic [TBL_RDATA_W-1:0] tbl_rdata_q;
+  logic                   tbl_start;
 
   assign tbl_start = access && tbl_hit && !tbl_pending && !tbl_done;
 
@@ -453,7 +465,7 @@ module atl_regs #(
 
   always_ff @(posedge clk) begin
     if (tbl_pending && tbl.ack && !tbl_write_q) begin
-      tbl_rdata_q <= tbl.ack_rdata;
+      tbl_rdata_q <= tbl.ack_rdata[TBL_RDATA_W-1:0];
     end
   end
 
