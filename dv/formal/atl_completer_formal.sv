@@ -463,8 +463,8 @@ module atl_completer_formal #(
       u_completer.u_slots.g_group[0].g_slot[s].beat_q,
       u_completer.u_slots.g_group[0].g_slot[s].status_q
     };
-    assign gate_state[1][s*NODE_W+:NODE_W] = u_completer.u_drain.g_src_group[0].g_src[s].src_q;
-    assign gate_state[2][s*SLOT_W+:SLOT_W] = u_completer.u_lists.g_link_group[0].g_link[s].next_q;
+    assign gate_state[1][s*NODE_W+:NODE_W] = u_completer.u_drain.slot_src[s];
+    assign gate_state[2][s*SLOT_W+:SLOT_W] = u_completer.u_lists.next_slot[s];
   end
 
   for (genvar id = 0; id < NUM_SOURCES; id++) begin : g_id_state
@@ -484,8 +484,8 @@ module atl_completer_formal #(
   end
 
   assign gate_en[0] = u_completer.u_slots.g_group[0].u_gate.en;
-  assign gate_en[1] = u_completer.u_drain.g_src_group[0].u_gate.en;
-  assign gate_en[2] = u_completer.u_lists.g_link_group[0].u_gate.en;
+  assign gate_en[1] = u_completer.u_drain.u_src_bank.g_group[0].u_gate.en;
+  assign gate_en[2] = u_completer.u_lists.u_link_bank.g_group[0].u_gate.en;
   assign gate_en[3] = u_completer.u_lists.g_channel[0].g_id_group[0].u_gate.en;
   assign gate_en[4] = u_completer.u_lists.g_channel[1].g_id_group[0].u_gate.en;
   assign gate_state[0][GATE_BITS-1:NUM_SLOTS*SLOT_BITS] = '0;

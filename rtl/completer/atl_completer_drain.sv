@@ -28,49 +28,34 @@ module atl_completer_drain #(
   import atl_pkg::*;
 
   localparam int unsigned GROUP_SIZE = (NUM_SLOTS < 32) ? NUM_SLOTS : 32;
-  localparam int unsigned NUM_GROUPS = NUM_SLOTS / GROUP_SIZE;
-  localparam int unsigned GROUP_W = $clog2(GROUP_SIZE);
 
-  logic     [      NODE_W-1:0] slot_src     [  NUM_SLOTS];
-  logic     [   NUM_SLOTS-1:0] sent_mask;
-  logic     [   NUM_SLOTS-1:0] source_match;
+  logic     [   NUM_SLOTS-1:0][NODE_W-1:0] slot_src;
+  logic     [   NUM_SLOTS-1:0]             sent_mask;
+  logic     [   NUM_SLOTS-1:0]             source_match;
 
-  logic     [ NUM_MARKERS-1:0] open;
-  logic     [   NUM_SLOTS-1:0] waits        [NUM_MARKERS];
-  atl_hdr_t                    opened_hdr   [NUM_MARKERS];
-  logic     [ NUM_MARKERS-1:0] done;
+  logic     [ NUM_MARKERS-1:0]             open;
+  logic     [   NUM_SLOTS-1:0]             waits        [NUM_MARKERS];
+  atl_hdr_t                                opened_hdr   [NUM_MARKERS];
+  logic     [ NUM_MARKERS-1:0]             done;
 
-  logic     [MARKER_IDX_W-1:0] free_index;
-  logic                        free_found;
-  logic     [MARKER_IDX_W-1:0] answer_index;
-  logic                        answer_found;
+  logic     [MARKER_IDX_W-1:0]             free_index;
+  logic                                    free_found;
+  logic     [MARKER_IDX_W-1:0]             answer_index;
+  logic                                    answer_found;
 
   // Source of every slot, in gated groups of slots
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_src_group
-    logic group_en;
-    logic group_clk;
-
-    assign group_en = alloc_valid && ((alloc_slot >> GROUP_W) == SLOT_W'(g));
-
-    atl_clock_gate u_gate (
-        .clk      (clk),
-        .en       (group_en),
-        .test_en  (1'b0),
-        .clk_gated(group_clk)
-    );
-
-    for (genvar i = 0; i < GROUP_SIZE; i++) begin : g_src
-      logic [NODE_W-1:0] src_q;
-
-      always_ff @(posedge group_clk) begin
-        if (group_en && (alloc_slot == SLOT_W'(g * GROUP_SIZE + i))) begin
-          src_q <= alloc_src;
-        end
-      end
-
-      assign slot_src[g*GROUP_SIZE+i] = src_q;
-    end
-  end
+  atl_gated_bank #(
+      .WIDTH     (NODE_W),
+      .DEPTH     (NUM_SLOTS),
+      .GROUP_SIZE(GROUP_SIZE)
+  ) u_src_bank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (alloc_valid),
+      .waddr(alloc_slot),
+      .wdata(alloc_src),
+      .q    (slot_src)
+  );
 
   always_comb begin
     sent_mask = '0;
@@ -99,6 +84,7 @@ module atl_completer_drain #(
     end
   end
 
+  // Own gate per tracker, as both the marker and every sent response write the wait set
   for (genvar m = 0; m < NUM_MARKERS; m++) begin : g_tracker
     logic take;
     logic clear;

@@ -29,17 +29,15 @@ module atl_completer_lists #(
   localparam int unsigned NUM_ID_GROUPS = NUM_IDS / ID_GROUP;
   localparam int unsigned ID_GROUP_W = $clog2(ID_GROUP);
   localparam int unsigned SLOT_GROUP = (NUM_SLOTS < 32) ? NUM_SLOTS : 32;
-  localparam int unsigned NUM_SLOT_GROUPS = NUM_SLOTS / SLOT_GROUP;
-  localparam int unsigned SLOT_GROUP_W = $clog2(SLOT_GROUP);
 
-  logic [ SLOT_W-1:0] head     [        2] [NUM_IDS];
-  logic [ SLOT_W-1:0] tail     [        2] [NUM_IDS];
-  logic [NUM_IDS-1:0] nonempty [        2];
-  logic [ SLOT_W-1:0] next_slot[NUM_SLOTS];
+  logic [   SLOT_W-1:0]             head      [2] [NUM_IDS];
+  logic [   SLOT_W-1:0]             tail      [2] [NUM_IDS];
+  logic [  NUM_IDS-1:0]             nonempty  [2];
+  logic [NUM_SLOTS-1:0][SLOT_W-1:0] next_slot;
 
-  logic [   ID_W-1:0] pop_id   [        2];
-  logic               pop      [        2];
-  logic               append   [        2];
+  logic [     ID_W-1:0]             pop_id    [2];
+  logic                             pop       [2];
+  logic                             append    [2];
 
   assign pop_id[CH_RD] = rd_id;
   assign pop_id[CH_WR] = wr_id;
@@ -60,31 +58,18 @@ module atl_completer_lists #(
   assign link_valid = append_valid && nonempty[append_write][append_id];
   assign link_slot  = tail[append_write][append_id];
 
-  for (genvar g = 0; g < NUM_SLOT_GROUPS; g++) begin : g_link_group
-    logic group_en;
-    logic group_clk;
-
-    assign group_en = link_valid && ((link_slot >> SLOT_GROUP_W) == SLOT_W'(g));
-
-    atl_clock_gate u_gate (
-        .clk      (clk),
-        .en       (group_en),
-        .test_en  (1'b0),
-        .clk_gated(group_clk)
-    );
-
-    for (genvar i = 0; i < SLOT_GROUP; i++) begin : g_link
-      logic [SLOT_W-1:0] next_q;
-
-      always_ff @(posedge group_clk) begin
-        if (group_en && (link_slot == SLOT_W'(g * SLOT_GROUP + i))) begin
-          next_q <= append_slot;
-        end
-      end
-
-      assign next_slot[g*SLOT_GROUP+i] = next_q;
-    end
-  end
+  atl_gated_bank #(
+      .WIDTH     (SLOT_W),
+      .DEPTH     (NUM_SLOTS),
+      .GROUP_SIZE(SLOT_GROUP)
+  ) u_link_bank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (link_valid),
+      .waddr(link_slot),
+      .wdata(append_slot),
+      .q    (next_slot)
+  );
 
   for (genvar c = 0; c < 2; c++) begin : g_channel
     logic              pop_single;
@@ -95,6 +80,7 @@ module atl_completer_lists #(
     assign pop_single = pop_head == tail[c][pop_id[c]];
     assign pop_next   = next_slot[pop_head];
 
+    // Head, tail and flag of an ID share a gate, as both an append and a pop write them
     for (genvar g = 0; g < NUM_ID_GROUPS; g++) begin : g_id_group
       logic group_en;
       logic group_clk;

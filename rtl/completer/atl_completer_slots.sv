@@ -96,6 +96,7 @@ module atl_completer_slots #(
   assign waiting      = busy & ~queued;
   assign unanswered   = busy & ~sent;
 
+  // Slot flags share one gate per group, as five ports write them
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     logic group_en;
     logic group_clk;

@@ -24,17 +24,15 @@ module atl_completer_timer #(
   localparam int unsigned EPOCH_W = atl_pkg::EPOCH_W;
   localparam logic [EPOCH_W-1:0] DUE_AGE = EPOCH_W'(33);
   localparam int unsigned GROUP_SIZE = (NUM_SLOTS < 32) ? NUM_SLOTS : 32;
-  localparam int unsigned NUM_GROUPS = NUM_SLOTS / GROUP_SIZE;
-  localparam int unsigned GROUP_W = $clog2(GROUP_SIZE);
 
-  logic [       15:0] tick_count;
-  logic [EPOCH_W-1:0] epoch;
-  logic [EPOCH_W-1:0] stamp       [NUM_SLOTS];
-  logic [ SLOT_W-1:0] sweep_index;
-  logic               sweep_run;
-  logic               queue_ready;
-  logic [EPOCH_W-1:0] age;
-  logic               due_valid;
+  logic [         15:0]              tick_count;
+  logic [  EPOCH_W-1:0]              epoch;
+  logic [NUM_SLOTS-1:0][EPOCH_W-1:0] stamp;
+  logic [   SLOT_W-1:0]              sweep_index;
+  logic                              sweep_run;
+  logic                              queue_ready;
+  logic [  EPOCH_W-1:0]              age;
+  logic                              due_valid;
 
   // Epoch counter
   always_ff @(posedge clk) begin
@@ -52,31 +50,18 @@ module atl_completer_timer #(
   end
 
   // Issue epochs, in gated groups of slots
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_stamp_group
-    logic group_en;
-    logic group_clk;
-
-    assign group_en = alloc_valid && ((alloc_slot >> GROUP_W) == SLOT_W'(g));
-
-    atl_clock_gate u_gate (
-        .clk      (clk),
-        .en       (group_en),
-        .test_en  (1'b0),
-        .clk_gated(group_clk)
-    );
-
-    for (genvar i = 0; i < GROUP_SIZE; i++) begin : g_stamp
-      logic [EPOCH_W-1:0] stamp_q;
-
-      always_ff @(posedge group_clk) begin
-        if (group_en && (alloc_slot == SLOT_W'(g * GROUP_SIZE + i))) begin
-          stamp_q <= epoch;
-        end
-      end
-
-      assign stamp[g*GROUP_SIZE+i] = stamp_q;
-    end
-  end
+  atl_gated_bank #(
+      .WIDTH     (EPOCH_W),
+      .DEPTH     (NUM_SLOTS),
+      .GROUP_SIZE(GROUP_SIZE)
+  ) u_stamp_bank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (alloc_valid),
+      .waddr(alloc_slot),
+      .wdata(epoch),
+      .q    (stamp)
+  );
 
   // Sweep
   assign sweep_run = (|waiting) & queue_ready;
