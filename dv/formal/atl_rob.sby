@@ -39,6 +39,7 @@ rob_files.f
 ../../rtl/if/atl_pwr_if.sv
 atl_clock_gate_ungated.sv
 ../../rtl/common/atl_ram_1r1w.sv
+../../rtl/common/atl_gated_bank.sv
 ../../rtl/common/atl_fifo.sv
 ../../rtl/common/atl_fifo_ram.sv
 ../../rtl/rob/atl_rob_list.sv

@@ -478,18 +478,13 @@ module atl_rob_formal #(
 
   always_comb begin
     gate_state = '0;
-    gate_en[0] = u_rob.g_token_bank[0].u_app_cg.en;
+    gate_en[0] = u_rob.u_attr_bank.g_group[0].u_gate.en;
     gate_en[1] = u_rob.g_token_bank[0].u_cpl_cg.en;
     gate_en[2] = u_rob.g_token_bank[0].u_state_cg.en;
-    gate_en[3] = u_rob.u_local_len_cg.en;
+    gate_en[3] = u_rob.u_local_len_bank.g_group[0].u_gate.en;
     gate_en[4] = u_rob.u_rd.u_out.g_gated.u_mem_cg.en;
     for (int t = 0; t < NUM_TOKENS; t++) begin
-      gate_state[0][t*(ID_W+2+LEN_W)+:ID_W+2+LEN_W] = {
-        u_rob.g_token_bank[0].id_bank[t],
-        u_rob.g_token_bank[0].write_bank[t],
-        u_rob.g_token_bank[0].reserve_bank[t],
-        u_rob.g_token_bank[0].len_bank[t]
-      };
+      gate_state[0][t*(ID_W+2+LEN_W)+:ID_W+2+LEN_W] = u_rob.attr_q[t];
       gate_state[1][t*5+:5] = {u_rob.g_token_bank[0].code_bank[t], u_rob.g_token_bank[0].prio_bank[t]};
       gate_state[2][t*2+:2] = {u_rob.g_token_bank[0].done_bank[t], u_rob.g_token_bank[0].at_head_bank[t]};
     end

@@ -7,6 +7,7 @@ atl_axi_if.sv
 atl_pwr_if.sv
 atl_clock_gate_ungated.sv
 atl_ram_1r1w.sv
+atl_gated_bank.sv
 atl_fifo.sv
 atl_fifo_ram.sv
 atl_rob_list.sv

@@ -47,6 +47,13 @@ module atl_rob #(
   localparam int unsigned SLOT_W = $clog2(NUM_SLOTS);
   localparam int unsigned FREE_CNT_W = $clog2(NUM_SLOTS + 3);
 
+  typedef struct packed {
+    logic [ID_W-1:0]           id;
+    logic                      write;
+    logic                      reserve;
+    logic [atl_pkg::LEN_W-1:0] len;
+  } token_attr_t;
+
   // Append stage
   logic app_valid_q;
   logic [TOKEN_W-1:0] app_token_q;
@@ -306,20 +313,43 @@ module atl_rob #(
     end
   end
 
-  // Token state and attributes in gated banks
+  // Append attributes, in gated groups of tokens
+  token_attr_t [NUM_TOKENS-1:0] attr_q;
+
+  atl_gated_bank #(
+      .WIDTH     ($bits(token_attr_t)),
+      .DEPTH     (NUM_TOKENS),
+      .GROUP_SIZE(TOKEN_BANK)
+  ) u_attr_bank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (app_valid_q),
+      .waddr(app_token_q),
+      .wdata({app_id_q, app_write_q, app_reserve_q, app_len_q}),
+      .q    (attr_q)
+  );
+
+  for (genvar t = 0; t < NUM_TOKENS; t++) begin : g_attr
+    assign id_q[t]      = attr_q[t].id;
+    assign write_q[t]   = attr_q[t].write;
+    assign reserve_q[t] = attr_q[t].reserve;
+    assign len_q[t]     = attr_q[t].len;
+  end
+
+  // Token state in gated banks
+  //
+  // Codes and flags keep their own gates, as several completions write them at once.
   for (genvar bank = 0; bank < NUM_TOKEN_BANKS; bank++) begin : g_token_bank
     localparam int unsigned FIRST = bank * TOKEN_BANK;
     localparam int unsigned LAST = ((bank + 1) * TOKEN_BANK < NUM_TOKENS) ?
         (bank + 1) * TOKEN_BANK : NUM_TOKENS;
 
-    logic [LAST-FIRST-1:0] app_en;
     logic [LAST-FIRST-1:0] cpl_en;
     atl_pkg::err_code_e cpl_code[LAST-FIRST];
     logic [LAST-FIRST-1:0] cpl_prio;
     logic app_bank_en;
     logic cpl_bank_en;
     logic state_en;
-    logic app_clk;
     logic cpl_clk;
     logic state_clk;
 
@@ -329,7 +359,6 @@ module atl_rob #(
 
     always_comb begin
       for (int t = 0; t < LAST - FIRST; t++) begin
-        app_en[t]   = app_valid_q && app_token_q == TOKEN_W'(FIRST + t);
         cpl_en[t]   = 1'b0;
         cpl_code[t] = atl_pkg::ERR_NONE;
         cpl_prio[t] = 1'b0;
@@ -351,13 +380,6 @@ module atl_rob #(
         cpl_bank_en = cpl_bank_en | (cpl_valid_q[i] && in_token_bank(cpl_token_q[i]));
       end
     end
-
-    atl_clock_gate u_app_cg (
-        .clk      (clk),
-        .en       (app_bank_en),
-        .test_en  (1'b0),
-        .clk_gated(app_clk)
-    );
 
     atl_clock_gate u_cpl_cg (
         .clk      (clk),
@@ -403,23 +425,8 @@ module atl_rob #(
       end
     end
 
-    logic [ID_W-1:0] id_bank[LAST-FIRST];
-    logic [LAST-FIRST-1:0] write_bank;
-    logic [LAST-FIRST-1:0] reserve_bank;
-    logic [atl_pkg::LEN_W-1:0] len_bank[LAST-FIRST];
     atl_pkg::err_code_e code_bank[LAST-FIRST];
     logic [LAST-FIRST-1:0] prio_bank;
-
-    always_ff @(posedge app_clk) begin
-      for (int t = 0; t < LAST - FIRST; t++) begin
-        if (app_en[t]) begin
-          id_bank[t] <= app_id_q;
-          write_bank[t] <= app_write_q;
-          reserve_bank[t] <= app_reserve_q;
-          len_bank[t] <= app_len_q;
-        end
-      end
-    end
 
     always_ff @(posedge cpl_clk) begin
       for (int t = 0; t < LAST - FIRST; t++) begin
@@ -433,34 +440,32 @@ module atl_rob #(
     for (genvar t = 0; t < LAST - FIRST; t++) begin : g_token
       assign done_q[FIRST+t] = done_bank[t];
       assign at_head_q[FIRST+t] = at_head_bank[t];
-      assign id_q[FIRST+t] = id_bank[t];
-      assign write_q[FIRST+t] = write_bank[t];
-      assign reserve_q[FIRST+t] = reserve_bank[t];
-      assign len_q[FIRST+t] = len_bank[t];
       assign code_q[FIRST+t] = code_bank[t];
       assign prio_q[FIRST+t] = prio_bank[t];
     end
   end
 
   // Local read lengths reach past four beats for unsupported bursts
-  logic local_len_en;
-  logic local_len_clk;
+  logic                                 local_len_write;
+  logic [NUM_LOCAL-1:0][BEAT_CNT_W-1:0] local_len_bank;
 
-  assign local_len_en = app_valid_q & (app_token_q >= TOKEN_W'(NUM_TAGS));
+  assign local_len_write = app_valid_q & (app_token_q >= TOKEN_W'(NUM_TAGS));
 
-  atl_clock_gate u_local_len_cg (
-      .clk      (clk),
-      .en       (local_len_en),
-      .test_en  (1'b0),
-      .clk_gated(local_len_clk)
+  atl_gated_bank #(
+      .WIDTH     (BEAT_CNT_W),
+      .DEPTH     (NUM_LOCAL),
+      .GROUP_SIZE(NUM_LOCAL)
+  ) u_local_len_bank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (local_len_write),
+      .waddr(app_token_q[LOCAL_W-1:0]),
+      .wdata(app_axi_len_q),
+      .q    (local_len_bank)
   );
 
-  always_ff @(posedge local_len_clk) begin
-    for (int l = 0; l < NUM_LOCAL; l++) begin
-      if (app_valid_q && app_token_q == TOKEN_W'(NUM_TAGS + l)) begin
-        local_len_q[l] <= app_axi_len_q;
-      end
-    end
+  for (genvar l = 0; l < NUM_LOCAL; l++) begin : g_local_len
+    assign local_len_q[l] = local_len_bank[l];
   end
 
   // Order lists

@@ -271,6 +271,7 @@ module atl_rob_list #(
   assign next_wr_en = append_valid & !append_empty;
   assign next_wr_addr = tail_q[append_id];
 
+  // Live flags keep a plain gate, as appends set them and takes clear them
   assign live_en = append_valid | (take & cand_tail) | !rst_n;
 
   atl_clock_gate u_live_cg (
@@ -459,7 +460,8 @@ module atl_rob_list #(
       end
     end
 
-    // The gate opens for any event on an ID of the bank, which is a superset of
+    // One gate serves head, tail and count, as appends, stops and priority events write them.
+    // It opens for any event on an ID of the bank, which is a superset of
     // the flop enables and compares only the bank number, to keep the gate's
     // enable off the per-ID decode.
     always_comb begin

@@ -6,6 +6,7 @@ rtl/if/atl_ret_if.sv
 rtl/if/atl_axi_if.sv
 rtl/if/atl_pwr_if.sv
 rtl/common/atl_ram_1r1w.sv
+rtl/common/atl_gated_bank.sv
 rtl/common/atl_fifo.sv
 rtl/common/atl_fifo_ram.sv
 rtl/common/atl_clock_gate.sv
