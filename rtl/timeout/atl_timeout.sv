@@ -289,31 +289,21 @@ module atl_timeout #(
   assign alloc_info.len   = alloc.len;
   assign alloc_info.dest  = alloc.dest;
 
-  for (genvar w = 0; w < NUM_WORDS; w++) begin : g_info_bank
-    logic bank_en;
-    logic bank_clk;
+  atl_gated_bank #(
+      .WIDTH     ($bits(tag_info_t)),
+      .DEPTH     (NUM_TAGS),
+      .GROUP_SIZE(ENTRIES_PER_WORD)
+  ) u_info_bank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (alloc.valid),
+      .waddr(alloc.tag),
+      .wdata(alloc_info),
+      .q    (tag_info)
+  );
 
-    assign bank_en = alloc.valid & (alloc_word == WORD_W'(w));
-
-    atl_clock_gate u_gate (
-        .clk      (clk),
-        .en       (bank_en),
-        .test_en  (1'b0),
-        .clk_gated(bank_clk)
-    );
-
-    tag_info_t [ENTRIES_PER_WORD-1:0] bank_info;
-
-    for (genvar i = 0; i < ENTRIES_PER_WORD; i++) begin : g_info
-      always_ff @(posedge bank_clk) begin
-        if (bank_en && (alloc_slot == ENTRY_IDX_W'(i))) begin
-          bank_info[i] <= alloc_info;
-        end
-      end
-      assign tag_write[w*ENTRIES_PER_WORD+i] = bank_info[i].write;
-    end
-
-    assign tag_info[w*ENTRIES_PER_WORD+:ENTRIES_PER_WORD] = bank_info;
+  for (genvar t = 0; t < NUM_TAGS; t++) begin : g_info
+    assign tag_write[t] = tag_info[t].write;
   end
 
   // Expired and walk maps
@@ -470,6 +460,7 @@ module atl_timeout #(
     end
   end
 
+  // Flags keep a plain gate per group, as requests set them and walk loads clear them
   for (genvar g = 0; g < NUM_FLAG_GROUPS; g++) begin : g_flag_bank
     logic                    bank_en;
     logic                    bank_clk;

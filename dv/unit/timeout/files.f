@@ -5,6 +5,7 @@ rtl/if/atl_abort_if.sv
 rtl/if/atl_walk_if.sv
 rtl/if/atl_tick_if.sv
 rtl/common/atl_ram_1r1w.sv
+rtl/common/atl_gated_bank.sv
 rtl/common/atl_clock_gate.sv
 rtl/timeout/atl_timeout_timebase.sv
 rtl/common/atl_rr_pick.sv
