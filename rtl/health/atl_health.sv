@@ -255,6 +255,8 @@ module atl_health #(
   assign release_dest    = drain_dest[release_req_slot];
 
   // Per-destination update in gated banks
+  //
+  // Plain gates here, as commands, strikes, clears, reports and walks all write an entry.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     logic        [BANK_W-1:0]               hit_ctrl;
     logic        [BANK_W-1:0]               hit_clear;

@@ -23,6 +23,7 @@ module atl_ort_state #(
 
   assign tag_we = link_we | gen_we | ret_set | ret_clear;
 
+  // Plain gates here, as every tag has its own link, generation and return-busy writes
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     logic bank_en;
     logic bank_clk;
