@@ -15,4 +15,5 @@ rtl/completer/atl_completer_drain.sv
 rtl/completer/atl_completer_tx.sv
 rtl/completer/atl_completer.sv
 rtl/checkers/atl_completer_chk.sv
+rtl/checkers/atl_gated_bank_chk.sv
 dv/unit/completer/tb_atl_completer.sv

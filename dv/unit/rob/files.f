@@ -15,4 +15,5 @@ rtl/rob/atl_rob_rd.sv
 rtl/rob/atl_rob_wr.sv
 rtl/rob/atl_rob.sv
 rtl/checkers/atl_rob_chk.sv
+rtl/checkers/atl_gated_bank_chk.sv
 dv/unit/rob/atl_rob_tb.sv

@@ -11,4 +11,5 @@ rtl/timeout/atl_timeout_timebase.sv
 rtl/common/atl_rr_pick.sv
 rtl/timeout/atl_timeout.sv
 rtl/checkers/atl_timeout_chk.sv
+rtl/checkers/atl_gated_bank_chk.sv
 dv/unit/timeout/atl_timeout_tb.sv
