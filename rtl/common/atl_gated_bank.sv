@@ -57,13 +57,24 @@ module atl_gated_bank #(
     );
 
     for (genvar i = FIRST; i < LAST; i++) begin : g_entry
+      logic             entry_write;
       logic [WIDTH-1:0] entry_q;
 
-      always_ff @(posedge group_clk) begin
-        if (reset_load) begin
-          entry_q <= RESET_VALUE;
-        end else if (we && (waddr == ADDR_W'(i))) begin
-          entry_q <= wdata;
+      assign entry_write = we && (waddr == ADDR_W'(i));
+
+      if (RESET) begin : g_reset
+        always_ff @(posedge group_clk) begin
+          if (!rst_n) begin
+            entry_q <= RESET_VALUE;
+          end else if (entry_write) begin
+            entry_q <= wdata;
+          end
+        end
+      end else begin : g_storage
+        always_ff @(posedge group_clk) begin
+          if (entry_write) begin
+            entry_q <= wdata;
+          end
         end
       end
 
