@@ -1,0 +1,3 @@
+atl_clock_gate.sv
+atl_gated_bank.sv
+atl_gated_bank_formal.sv
