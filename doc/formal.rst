@@ -283,12 +283,75 @@ The proofs replace ``atl_clock_gate`` with a wire, so a register behind a gate t
    * - ``completer_gates``
      - Slot flags, slot sources, slot links, the ID lists of both channels and every drain tracker
 
-At these sizes every gated unit has one bank, so an enable that decodes the wrong bank number is not found. The completer timer is replaced in the completer proof, so its issue-epoch gates are not checked.
+At these sizes every gated unit has one group, so these tasks cannot tell an enable that decodes the wrong group from a right one. The flop arrays with one write port are therefore all built from one module, ``atl_gated_bank``, whose group enables are proved on their own at four groups (see the next section). The completer timer is replaced in the completer proof, so its issue-epoch bank is covered by that proof and by the bank's checker only.
+
+Gated flop bank
+---------------
+
+``atl_gated_bank`` holds the flop arrays that have one write port: the completer's slot sources, issue epochs and slot links, the reorder buffer's append attributes and local read lengths, and the timeout engine's tag information. Entries sit in groups of ``GROUP_SIZE``, each group behind one ``atl_clock_gate``, and the group enables are derived in one place from the write address, and from reset when ``RESET`` is set. Banks with several write ports or per-bit set and clear (table state, destination health, completer slot flags and lists, drain trackers, reorder-buffer codes, flags and lists, timeout walk flags) keep their own gates.
+
+The harness ``dv/formal/atl_gated_bank_formal.sv`` drives three banks from one write port:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank
+     - Entries
+     - Group size
+     - Reset
+   * - ``u_reset_bank``
+     - 8 of 3 bits
+     - 2 (four groups)
+     - yes, to 5
+   * - ``u_store_bank``
+     - 8 of 3 bits
+     - 2 (four groups)
+     - no
+   * - ``u_odd_bank``
+     - 7 of 3 bits
+     - 3 (the last group holds one entry)
+     - no
+
+Unlike the unit proofs, this one keeps the latch model of ``atl_clock_gate`` and runs with ``multiclock on``. The clock toggles on every solver step and the inputs change only at its rising edge, as they would coming from flops. A write to a group whose gate stays closed is then lost, so a wrong enable shows in the contents as well as in the enable properties. The expected group of a write is the address divided by the group size, not the bank's range compare, and address 7 of the odd bank writes nothing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``a_reset_group_en``, ``a_store_group_en``, ``a_odd_group_en``
+     - The gate enable of each group is high exactly when one of its entries is written, and for the bank with reset also while reset is asserted.
+   * - ``a_reset_write``, ``a_store_write``, ``a_odd_write``
+     - After a write, the entry holds the written data.
+   * - ``a_reset_hold``, ``a_store_hold``, ``a_odd_hold``
+     - Every entry that is not written keeps its value, so no entry of another group changes.
+   * - ``a_reset``
+     - After a cycle in reset, every entry of the bank with reset holds its reset value.
+
+The task ``gated_bank_gates`` is an unbounded proof with ``abc pdr``. We applied one-line faults to a copy of the bank and ran the task on each. Where the enable properties would fail first, we also ran the copy with them removed, to see that the gate model itself loses the write. The clock takes two solver steps per cycle, and the steps below count from 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Result
+   * - Group enable decodes the next group
+     - ``a_*_group_en`` failed. Without them, ``a_odd_write`` failed at step 3.
+   * - Reset left out of the group enable
+     - ``a_reset_group_en`` failed. Without it, ``a_reset`` failed at step 3.
+   * - Every gate always open
+     - ``a_reset_group_en`` and ``a_store_group_en`` failed
+   * - Address range check left out (address 7 opens the last odd group)
+     - ``a_odd_group_en`` failed
+   * - A group's enable also covers the first entry of the next group
+     - ``a_*_group_en`` failed. Without them the task passed, because a spare enable changes no data.
+   * - Entry decode compares the low address bit only
+     - ``a_odd_hold`` failed at step 3
 
 Results
 -------
 
-``make formal`` runs the eight tasks as separate make targets, so ``make -j2 formal`` runs two at a time. A bounded proof (``abc bmc3``) checks every property in every cycle from reset up to its depth and says nothing past it. The times are wall-clock times of one ``make -j2 formal`` run on the shared machine.
+``make formal`` runs the nine tasks as separate make targets, so ``make -j2 formal`` runs two at a time. A bounded proof (``abc bmc3``) checks every property in every cycle from reset up to its depth and says nothing past it. The times are wall-clock times of one ``make -j2 formal`` run on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -338,8 +401,13 @@ Results
      - induction length 2
      - proved
      - 4 s
+   * - ``gated_bank_gates``
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 8 s
 
-The whole ``make -j2 formal`` took 224 s, with ``rob_safety`` started first and the other tasks beside it. Run alone (``make formal_rob_safety``), ``rob_safety`` took 149 s. The bounded depths are what fits the budget of about 5 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. Out-of-range array reads become free values that way, which can only add behaviours.
+The whole ``make -j2 formal`` took 224 s, with ``rob_safety`` started first and the other tasks beside it. ``gated_bank_gates`` was added later, and its time is from a run of the nine targets one at a time (``make formal`` without ``-j``), in which the other tasks also passed. Run alone (``make formal_rob_safety``), ``rob_safety`` took 149 s. The bounded depths are what fits the budget of about 5 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. Out-of-range array reads become free values that way, which can only add behaviours.
 
 We tried to make ``rob_safety`` unbounded before settling on a bounded check, on a first version of the present harness that used IDs 0 and 1. ``abc pdr`` had not finished after 8 minutes, with several properties still timing out in its frames. k-induction (``smtbmc`` with Yices, induction length 4) failed its induction step on ``a_ret_owed`` and ``a_ready_head_done``, from states that cannot be reached from reset. Closing it needs invariants that tie the next-pointer RAMs, the walk and park registers, the ready queues and both output queues to the shadow, and we have not written them. A deeper bounded check does not fit either. ``smtbmc`` with Yices had not finished step 9 after 4 minutes, and with ``abc bmc3`` step 10 of ``rob_safety`` alone took 144 s in the run above. ``rob_progress`` is cheaper (its step 13 took 3 s), and we have not run it deeper than 14 cycles.
 
@@ -375,10 +443,14 @@ In the head fault a completion behind the head of an ID pushes that head into th
 Limits
 ------
 
-The reorder-buffer and completer tasks are bounded, so they show nothing about traces longer than their depth (11, 14 and 10 cycles from reset). At those depths the reorder buffer returns its first responses on each channel, and a drain answer can already meet an owed request of its source (the fault above failed at step 6). A second walk along one ID is not reached by the order properties, and neither is a per-token bound on the wait for a response, so starvation of one ID by others is not covered. The ready-set property reaches further, because it fails as soon as a ready bit is set early. The reorder-buffer proofs use 4 link tags and IDs 1 and 2 only, so the lists together never hold more than 5 tokens, and the third and fourth IDs of the arbiter are never ready. That every slot is eventually freed is not proved either, only that it is freed at most once and never early. The data and attributes of the completer's responses are not checked beyond their type, tag and source. The proofs run at the sizes given above, where each gated group is a single bank.
+The reorder-buffer and completer tasks are bounded, so they show nothing about traces longer than their depth (11, 14 and 10 cycles from reset). At those depths the reorder buffer returns its first responses on each channel, and a drain answer can already meet an owed request of its source (the fault above failed at step 6). A second walk along one ID is not reached by the order properties, and neither is a per-token bound on the wait for a response, so starvation of one ID by others is not covered. The ready-set property reaches further, because it fails as soon as a ready bit is set early. The reorder-buffer proofs use 4 link tags and IDs 1 and 2 only, so the lists together never hold more than 5 tokens, and the third and fourth IDs of the arbiter are never ready. That every slot is eventually freed is not proved either, only that it is freed at most once and never early. The data and attributes of the completer's responses are not checked beyond their type, tag and source. The unit proofs run at the sizes given above, where each gated unit has a single group. Only the shared bank has its group decode proved at several groups, so a wrong group decode in a bank that keeps its own gate would not be found.
 
 Simulation
 ----------
+
+The properties of the gated bank are written as concurrent SVA in ``rtl/checkers/atl_gated_bank_chk.sv``, which is bound to every ``atl_gated_bank`` in both builds and in the unit testbenches that use it. There ``a_group_en``, ``a_write``, ``a_hold`` and ``a_reset`` each cover one property of the harness for every bank instance, at its own size.
+
+With the checker bound, ``make test_unit_rob``, ``make test_unit_completer`` and ``make test_unit_timeout`` passed on the project simulator (22, 12 and 11 tests), and no assertion fired. We also ran the bank's unit testbench on copies of the bank with one-line faults. With the group enable decoding the next group, ``a_group_en`` and ``a_write`` fired. With reset left out of the enable, ``a_group_en`` and ``a_reset`` fired. With an entry decode that compares the low address bit only, ``a_hold`` fired at 4 entries per group. At 2 entries per group that fault changes nothing, because the group clock already selects between the two entries.
 
 Every property above is also written as concurrent SVA in the unit's bound checker (``rtl/checkers/atl_rob_chk.sv``, ``rtl/checkers/atl_completer_chk.sv``) under the same name, with a model of the same kind at full size, and the reorder buffer's neighbour rules are asserted there. The completer checker finds the requests that a marker waits for by arrival order rather than by a snapshot, and the ``a_slot_*`` properties use the completer's own allocation and transmit pick as their events. The checkers are bound in the unit testbenches and in both top-level builds.
 

@@ -47,7 +47,7 @@ Weaknesses
    * - Formal proofs of the reorder buffer and the completer
      - ``rob_safety`` and ``rob_progress`` are bounded at 11 and 14 cycles and ``completer_drain`` at 10. abc pdr did not finish and k-induction failed its induction step for lack of invariants over the lists, the walk and the output queues. The reorder-buffer harness uses 4 link tags and IDs 1 and 2 only. That every completer slot is eventually freed, and that one ID cannot starve another in the reorder buffer, are not proved.
    * - Formal clock-gate checks
-     - The gate-enable proofs model ``atl_clock_gate`` as a wire and run at sizes where each gated unit has a single bank, so an enable that picks the wrong bank would not be found. The completer timer's gates are not checked.
+     - The shared flop bank (``atl_gated_bank``) has its group enables proved with the latch model of the gate at four groups. The unit gate-enable proofs still model ``atl_clock_gate`` as a wire at sizes where each gated unit has a single group, so a wrong group decode in a bank that keeps its own gate (table state, destination health, completer slot flags and lists, drain trackers, reorder-buffer codes, flags and lists, timeout walk flags) would not be found. How the completer timer drives its issue-epoch bank is checked in simulation only.
    * - Coverage scope
      - ``make coverage`` leaves out ``perf``, ``perf_bridge``, ``timeout_window`` and ``idle_target``, which run only in ``make test``.
    * - Macro timing at the fast corner
