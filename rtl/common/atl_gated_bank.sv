@@ -1,8 +1,8 @@
 // Flop array with one write port, clocked in groups through clock gates.
-// Entries sit in groups of GROUP_SIZE, and the gate of a group opens only in a
-// cycle that writes one of its entries, and with RESET also during reset, when
-// every entry loads RESET_VALUE. Without RESET the entries are plain storage.
-// A DEPTH that is not a multiple of GROUP_SIZE leaves a smaller last group.
+// The gate of a group of GROUP_SIZE entries opens only in a cycle that writes
+// one of them, and with RESET also during reset, which loads RESET_VALUE into
+// every entry. Without RESET the entries are plain storage. A DEPTH that is not
+// a multiple of GROUP_SIZE leaves a smaller last group.
 module atl_gated_bank #(
     parameter  int unsigned             WIDTH       = 1,
     parameter  int unsigned             DEPTH       = 2,
