@@ -20,9 +20,15 @@ module atl_gated_bank_chk #(
   // The unit's reset copy has no value before the first reset reaches it, so
   // the assertions start one cycle after that reset. The disable condition is
   // not sampled, so a flag set by the first reset edge itself would already
-  // enable the enable check, which has no antecedent, on unknown values.
-  logic reset_seen = 1'b0;
-  logic checking = 1'b0;
+  // enable the enable check, which has no antecedent, on unknown values. The
+  // flag is compared with 1, so an unknown flag holds them off as well.
+  logic reset_seen;
+  logic checking;
+
+  initial begin
+    reset_seen = 1'b0;
+    checking   = 1'b0;
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -52,7 +58,7 @@ module atl_gated_bank_chk #(
 
   // A group's gate is open exactly when one of its entries is written, or in reset
   a_group_en :
-  assert property (@(posedge clk) disable iff (!checking) group_en == expected_en);
+  assert property (@(posedge clk) disable iff (checking !== 1'b1) group_en == expected_en);
 
   // A written entry takes the data, and every other entry holds
   logic [ADDR_W-1:0]            last_waddr;
@@ -68,17 +74,17 @@ module atl_gated_bank_chk #(
   end
 
   a_write :
-  assert property (@(posedge clk) disable iff (!checking)
+  assert property (@(posedge clk) disable iff (checking !== 1'b1)
       write_valid && !reset_load |=> q[last_waddr] === last_wdata);
 
   a_hold :
-  assert property (@(posedge clk) disable iff (!checking)
+  assert property (@(posedge clk) disable iff (checking !== 1'b1)
       !reset_load |=> (q & last_held) === (last_q & last_held));
 
   // Reset loads every entry
   if (RESET) begin : g_reset
     a_reset :
-    assert property (@(posedge clk) disable iff (!checking)
+    assert property (@(posedge clk) disable iff (checking !== 1'b1)
         reset_load |=> q == {DEPTH{RESET_VALUE}});
   end
 
