@@ -450,7 +450,7 @@ Simulation
 
 The properties of the gated bank are written as concurrent SVA in ``rtl/checkers/atl_gated_bank_chk.sv``, which is bound to every ``atl_gated_bank`` in both builds and in the unit testbenches that use it. There ``a_group_en``, ``a_write``, ``a_hold`` and ``a_reset`` each cover one property of the harness for every bank instance, at its own size.
 
-With the checker bound, ``make test_unit_rob``, ``make test_unit_completer`` and ``make test_unit_timeout`` passed on the project simulator (22, 12 and 11 tests), and no assertion fired. We also ran the bank's unit testbench on copies of the bank with one-line faults. With the group enable decoding the next group, ``a_group_en`` and ``a_write`` fired. With reset left out of the enable, ``a_group_en`` and ``a_reset`` fired. With an entry decode that compares the low address bit only, ``a_hold`` fired at 4 entries per group. At 2 entries per group that fault changes nothing, because the group clock already selects between the two entries.
+With the checker bound, the targets below passed on the project simulator and no assertion fired: ``make test_unit_rob`` (22 tests), ``make test_unit_completer`` (12), ``make test_unit_timeout`` (11), ``make test_top`` (13), ``make test_timeout`` (6), ``make test_health`` (5) and ``make test_bridge`` (7). We also ran the bank's unit testbench on copies of the bank with one-line faults. With the group enable decoding the next group, ``a_group_en`` and ``a_write`` fired. With reset left out of the enable, ``a_group_en`` and ``a_reset`` fired. With an entry decode that compares the low address bit only, ``a_hold`` fired at 4 entries per group. At 2 entries per group that fault changes nothing, because the group clock already selects between the two entries.
 
 Every property above is also written as concurrent SVA in the unit's bound checker (``rtl/checkers/atl_rob_chk.sv``, ``rtl/checkers/atl_completer_chk.sv``) under the same name, with a model of the same kind at full size, and the reorder buffer's neighbour rules are asserted there. The completer checker finds the requests that a marker waits for by arrival order rather than by a snapshot, and the ``a_slot_*`` properties use the completer's own allocation and transmit pick as their events. The checkers are bound in the unit testbenches and in both top-level builds.
 
