@@ -7,6 +7,7 @@ rtl/common/atl_clock_gate.sv
 rtl/common/atl_reset.sv
 rtl/common/atl_fifo.sv
 rtl/common/atl_ram_1r1w.sv
+rtl/common/atl_gated_bank.sv
 rtl/completer/atl_completer_lists.sv
 rtl/completer/atl_completer_slots.sv
 rtl/completer/atl_completer_timer.sv
@@ -14,4 +15,5 @@ rtl/completer/atl_completer_drain.sv
 rtl/completer/atl_completer_tx.sv
 rtl/completer/atl_completer.sv
 rtl/checkers/atl_completer_chk.sv
+rtl/checkers/atl_gated_bank_chk.sv
 dv/unit/completer/tb_atl_completer.sv

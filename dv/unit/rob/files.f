@@ -6,6 +6,7 @@ rtl/if/atl_ret_if.sv
 rtl/if/atl_axi_if.sv
 rtl/if/atl_pwr_if.sv
 rtl/common/atl_ram_1r1w.sv
+rtl/common/atl_gated_bank.sv
 rtl/common/atl_fifo.sv
 rtl/common/atl_read_stage.sv
 rtl/common/atl_fifo_ram.sv
@@ -15,4 +16,5 @@ rtl/rob/atl_rob_rd.sv
 rtl/rob/atl_rob_wr.sv
 rtl/rob/atl_rob.sv
 rtl/checkers/atl_rob_chk.sv
+rtl/checkers/atl_gated_bank_chk.sv
 dv/unit/rob/atl_rob_tb.sv
