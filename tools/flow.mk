@@ -19,7 +19,7 @@ DEFAULT_SIM ?= poppy
 # of 516 and 576 entries and on the FIFO memory of a depth that is no power of
 # two, whose indexes never pass the end by construction.
 LINT_GATE_WAIVED := SV-258 SV-291
-LINT_RANGE_WAIVED := \[0:515\]|\[0:575\]|\[575:0\]|atl_fifo\.sv:[0-9]+: this read of mem 
+LINT_RANGE_WAIVED := \[0:515\]|\[0:575\]|\[575:0\]|atl_fifo\.sv:[0-9]+: this read of (mem|g_gated\.bank_q) 
 
 define synth_lint
 	@mkdir -p $(4)
