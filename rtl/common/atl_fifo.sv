@@ -17,7 +17,6 @@ module atl_fifo #(
     output logic [CNT_W-1:0] count
 );
 
-  logic [WIDTH-1:0] mem    [DEPTH];
   logic [PTR_W-1:0] wr_ptr;
   logic [PTR_W-1:0] rd_ptr;
   logic             push;
@@ -27,30 +26,35 @@ module atl_fifo #(
   assign out_valid = (count != '0);
   assign push      = in_valid & in_ready;
   assign pop       = out_valid & out_ready;
-  assign out_data  = mem[rd_ptr];
 
-  // Storage, optionally behind a clock gate opened by push
+  // Storage, optionally one gated group opened by push
   if (GATE_STORAGE) begin : g_gated
-    logic mem_clk;
+    logic [DEPTH-1:0][WIDTH-1:0] bank_q;
 
-    atl_clock_gate u_mem_cg (
-        .clk      (clk),
-        .en       (push),
-        .test_en  (1'b0),
-        .clk_gated(mem_clk)
+    atl_gated_bank #(
+        .WIDTH     (WIDTH),
+        .DEPTH     (DEPTH),
+        .GROUP_SIZE(DEPTH)
+    ) u_bank (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .we   (push),
+        .waddr(wr_ptr),
+        .wdata(in_data),
+        .q    (bank_q)
     );
 
-    always_ff @(posedge mem_clk) begin
-      if (push) begin
-        mem[wr_ptr] <= in_data;
-      end
-    end
+    assign out_data = bank_q[rd_ptr];
   end else begin : g_plain
+    logic [WIDTH-1:0] mem[DEPTH];
+
     always_ff @(posedge clk) begin
       if (push) begin
         mem[wr_ptr] <= in_data;
       end
     end
+
+    assign out_data = mem[rd_ptr];
   end
 
   // Pointers and count

@@ -10,6 +10,7 @@ read_slang --top atl_link_requester_eqv \
   @GOLD@/rtl/if/atl_pwr_if.sv \
   @GOLD@/rtl/common/atl_clock_gate.sv \
   @GOLD@/rtl/common/atl_fifo.sv \
+  @GOLD@/rtl/common/atl_gated_bank.sv \
   @GOLD@/rtl/common/atl_read_stage.sv \
   @GOLD@/rtl/common/atl_fifo_ram.sv \
   @GOLD@/rtl/common/atl_ram_1p.sv \
@@ -32,6 +33,7 @@ read_slang --top atl_link_requester_eqv \
   @GATE@/rtl/if/atl_pwr_if.sv \
   @GATE@/rtl/common/atl_clock_gate.sv \
   @GATE@/rtl/common/atl_fifo.sv \
+  @GATE@/rtl/common/atl_gated_bank.sv \
   @GATE@/rtl/common/atl_read_stage.sv \
   @GATE@/rtl/common/atl_fifo_ram.sv \
   @GATE@/rtl/common/atl_ram_1p.sv \

@@ -12,6 +12,7 @@ rtl/if/atl_msg_if.sv
 rtl/common/atl_ram_1p.sv
 rtl/common/atl_ram_1r1w.sv
 rtl/common/atl_fifo.sv
+rtl/common/atl_gated_bank.sv
 rtl/common/atl_read_stage.sv
 rtl/common/atl_fifo_ram.sv
 rtl/ingress/atl_ingress_check.sv
