@@ -25,6 +25,7 @@ rtl/common/atl_fifo.sv
 rtl/common/atl_fifo_ram.sv
 rtl/common/atl_ram_1p.sv
 rtl/common/atl_ram_1r1w.sv
+rtl/common/atl_reg_slice.sv
 rtl/ingress/atl_ingress.sv
 rtl/ingress/atl_ingress_check.sv
 rtl/ingress/atl_ingress_pipe.sv
