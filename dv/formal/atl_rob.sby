@@ -41,6 +41,7 @@ atl_clock_gate_ungated.sv
 ../../rtl/common/atl_ram_1r1w.sv
 ../../rtl/common/atl_fifo.sv
 ../../rtl/common/atl_fifo_ram.sv
+../../rtl/common/atl_reg_slice.sv
 ../../rtl/rob/atl_rob_list.sv
 ../../rtl/rob/atl_rob_rd.sv
 ../../rtl/rob/atl_rob_wr.sv

@@ -499,8 +499,8 @@ module atl_rob_formal #(
     for (int e = 0; e < 3; e++) begin
       gate_state[4][e*32+:32] = 32'(u_rob.u_rd.u_out.mem[e]);
     end
-    gate_en[11] = u_rob.u_rd.u_r_cg.en;
-    gate_state[11] = GATE_BITS'({u_rob.u_rd.r_info_q, u_rob.u_rd.r_data_q, u_rob.u_rd.r_resp_q});
+    gate_en[11] = u_rob.u_rd.u_r_slice.g_port_gated.u_port_cg.en;
+    gate_state[11] = GATE_BITS'(u_rob.u_rd.u_r_slice.port_q);
     gate_en[5] = u_rob.g_list[0].u_list.u_live_cg.en;
     gate_en[6] = u_rob.g_list[1].u_list.u_live_cg.en;
     gate_en[7] = u_rob.g_list[0].u_list.u_ready_cg.en;

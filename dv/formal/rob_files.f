@@ -9,6 +9,7 @@ atl_clock_gate_ungated.sv
 atl_ram_1r1w.sv
 atl_fifo.sv
 atl_fifo_ram.sv
+atl_reg_slice.sv
 atl_rob_list.sv
 atl_rob_rd.sv
 atl_rob_wr.sv

@@ -104,15 +104,10 @@ module atl_rob_rd #(
   logic [DATA_W-1:0] out_data;
 
   // Output register
-  logic r_valid_q;
-  logic r_full_q;
-  logic r_full_next;
+  logic r_offer;
   logic r_load;
   logic r_pop;
-  logic r_clk;
-  beat_info_t r_info_q;
-  logic [DATA_W-1:0] r_data_q;
-  logic [1:0] r_resp_q;
+  beat_info_t r_info;
   logic accept;
 
   // Slot numbers are handed out from a counter after reset, then from the RAM FIFO
@@ -140,7 +135,7 @@ module atl_rob_rd #(
       .rst_n    (rst_n),
       .in_valid (slot_push),
       .in_ready (),
-      .in_data  (r_info_q.slot),
+      .in_data  (r_info.slot),
       .out_valid(free_out_valid),
       .out_ready(free_pop),
       .out_data (free_out_slot),
@@ -256,47 +251,34 @@ module atl_rob_rd #(
 
   // Output register. It takes the queue head when empty or when its beat is
   // accepted, unless r_hold says the return of the beat accepted now must wait.
-  // r_full_q keeps a beat that port_en has hidden, so none is lost.
-  assign accept = r_valid_q & r_ready;
-  assign r_load = !r_full_q | accept;
-  assign r_pop = r_load & out_valid & !r_hold;
-  assign r_full_next = r_load ? r_pop : r_full_q;
+  assign r_offer = out_valid & !r_hold;
+  assign r_pop   = r_offer & r_load;
+  assign accept  = r_valid & r_ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      r_full_q  <= 1'b0;
-      r_valid_q <= 1'b0;
-    end else begin
-      r_full_q  <= r_full_next;
-      r_valid_q <= port_en & r_full_next;
-    end
-  end
-
-  atl_clock_gate u_r_cg (
+  atl_reg_slice #(
+      .WIDTH     (INFO_W + DATA_W + 2),
+      .SKID      (1'b0),
+      .GATE_VALID(1'b1),
+      .GATE_CLOCK(1'b1)
+  ) u_r_slice (
       .clk      (clk),
-      .en       (r_pop),
-      .test_en  (1'b0),
-      .clk_gated(r_clk)
+      .rst_n    (rst_n),
+      .port_en  (port_en),
+      .in_valid (r_offer),
+      .in_ready (r_load),
+      .in_data  ({out_info, out_data, atl_pkg::axi_resp_of(out_info.code)}),
+      .out_valid(r_valid),
+      .out_ready(r_ready),
+      .out_data ({r_info, r_data, r_resp})
   );
 
-  always_ff @(posedge r_clk) begin
-    if (r_pop) begin
-      r_info_q <= out_info;
-      r_data_q <= out_data;
-      r_resp_q <= atl_pkg::axi_resp_of(out_info.code);
-    end
-  end
+  assign r_id = r_info.id;
+  assign r_user = r_info.code;
+  assign r_last = r_info.last;
 
-  assign r_valid = r_valid_q;
-  assign r_id = r_info_q.id;
-  assign r_data = r_data_q;
-  assign r_resp = r_resp_q;
-  assign r_user = r_info_q.code;
-  assign r_last = r_info_q.last;
-
-  assign slot_push = accept & r_info_q.has_data;
-  assign release_rsv = accept & r_info_q.reserved;
-  assign done_valid = accept & r_info_q.last;
-  assign done_token = r_info_q.token;
+  assign slot_push = accept & r_info.has_data;
+  assign release_rsv = accept & r_info.reserved;
+  assign done_valid = accept & r_info.last;
+  assign done_token = r_info.token;
 
 endmodule

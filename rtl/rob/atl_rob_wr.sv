@@ -29,16 +29,11 @@ module atl_rob_wr #(
   logic [TOKEN_W-1:0] out_token;
   logic [ID_W-1:0] out_id;
   atl_pkg::err_code_e out_code;
-  logic b_valid_q;
-  logic b_full_q;
-  logic b_full_next;
+  logic b_offer;
   logic b_load;
   logic b_pop;
   logic accept;
-  logic [TOKEN_W-1:0] b_token_q;
-  logic [ID_W-1:0] b_id_q;
-  logic [1:0] b_resp_q;
-  atl_pkg::err_code_e b_code_q;
+  logic [TOKEN_W-1:0] b_token;
 
   // The take waits on in_ready, the count is not needed
   /* verilator lint_off PINCONNECTEMPTY */
@@ -59,35 +54,27 @@ module atl_rob_wr #(
   /* verilator lint_on PINCONNECTEMPTY */
 
   // Output register, loaded as in the read engine
-  assign accept = b_valid_q & b_ready;
-  assign b_load = !b_full_q | accept;
-  assign b_pop = b_load & out_valid & !b_hold;
-  assign b_full_next = b_load ? b_pop : b_full_q;
+  assign b_offer = out_valid & !b_hold;
+  assign b_pop   = b_offer & b_load;
+  assign accept  = b_valid & b_ready;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      b_full_q  <= 1'b0;
-      b_valid_q <= 1'b0;
-    end else begin
-      b_full_q  <= b_full_next;
-      b_valid_q <= port_en & b_full_next;
-    end
-  end
+  atl_reg_slice #(
+      .WIDTH     (TOKEN_W + ID_W + 2 + atl_pkg::ERR_W),
+      .SKID      (1'b0),
+      .GATE_VALID(1'b1)
+  ) u_b_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .port_en  (port_en),
+      .in_valid (b_offer),
+      .in_ready (b_load),
+      .in_data  ({out_token, out_id, atl_pkg::axi_resp_of(out_code), out_code}),
+      .out_valid(b_valid),
+      .out_ready(b_ready),
+      .out_data ({b_token, b_id, b_resp, b_user})
+  );
 
-  always_ff @(posedge clk) begin
-    if (b_pop) begin
-      b_token_q <= out_token;
-      b_id_q    <= out_id;
-      b_resp_q  <= atl_pkg::axi_resp_of(out_code);
-      b_code_q  <= out_code;
-    end
-  end
-
-  assign b_valid = b_valid_q;
-  assign b_id = b_id_q;
-  assign b_resp = b_resp_q;
-  assign b_user = b_code_q;
   assign done_valid = accept;
-  assign done_token = b_token_q;
+  assign done_token = b_token;
 
 endmodule
