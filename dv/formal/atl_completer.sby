@@ -28,6 +28,7 @@ completer_files.f
 atl_clock_gate_ungated.sv
 ../../rtl/common/atl_fifo.sv
 ../../rtl/common/atl_ram_1r1w.sv
+../../rtl/common/atl_reg_slice.sv
 ../../rtl/completer/atl_completer_lists.sv
 ../../rtl/completer/atl_completer_slots.sv
 atl_completer_timer_free.sv

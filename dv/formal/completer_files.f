@@ -6,6 +6,7 @@ atl_tick_if.sv
 atl_clock_gate_ungated.sv
 atl_fifo.sv
 atl_ram_1r1w.sv
+atl_reg_slice.sv
 atl_completer_lists.sv
 atl_completer_slots.sv
 atl_completer_timer_free.sv

@@ -188,109 +188,71 @@ module atl_completer #(
   // Output stages to the master. Each channel has a port register and one skid
   // entry behind it, so every AXI output comes from a flop and a channel still
   // moves one beat per cycle while local memory is ready.
-  localparam int unsigned CH_AR = 0;
-  localparam int unsigned CH_AW = 1;
+  addr_t  ar_port;
+  addr_t  aw_port;
+  wbeat_t w_port;
 
-  logic   [1:0] addr_push;
-  logic   [1:0] addr_ready;
-  logic   [1:0] addr_take;
-  logic   [1:0] addr_port_valid_q;
-  logic   [1:0] addr_skid_valid_q;
-  addr_t        addr_port_q       [2];
-  addr_t        addr_skid_q       [2];
-  logic         w_take;
-  logic         w_port_valid_q;
-  logic         w_skid_valid_q;
-  wbeat_t       w_port_q;
-  wbeat_t       w_skid_q;
+  atl_reg_slice #(
+      .WIDTH($bits(addr_t))
+  ) u_ar_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .port_en  (port_en),
+      .in_valid (in_read),
+      .in_ready (ar_room),
+      .in_data  (in_addr),
+      .out_valid(m_axi.arvalid),
+      .out_ready(m_axi.arready),
+      .out_data (ar_port)
+  );
 
-  assign addr_push[CH_AR]  = in_read;
-  assign addr_push[CH_AW]  = in_wrreq;
-  assign addr_ready[CH_AR] = m_axi.arready;
-  assign addr_ready[CH_AW] = m_axi.awready;
-  assign ar_room           = !addr_skid_valid_q[CH_AR];
-  assign aw_room           = !addr_skid_valid_q[CH_AW];
+  atl_reg_slice #(
+      .WIDTH($bits(addr_t))
+  ) u_aw_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .port_en  (port_en),
+      .in_valid (in_wrreq),
+      .in_ready (aw_room),
+      .in_data  (in_addr),
+      .out_valid(m_axi.awvalid),
+      .out_ready(m_axi.awready),
+      .out_data (aw_port)
+  );
 
-  for (genvar c = 0; c < 2; c++) begin : g_addr_stage
-    assign addr_take[c] = addr_port_valid_q[c] & addr_ready[c];
+  atl_reg_slice #(
+      .WIDTH($bits(wbeat_t))
+  ) u_w_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .port_en  (port_en),
+      .in_valid (w_push),
+      .in_ready (w_room),
+      .in_data  (w_in),
+      .out_valid(m_axi.wvalid),
+      .out_ready(m_axi.wready),
+      .out_data (w_port)
+  );
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        addr_port_valid_q[c] <= 1'b0;
-        addr_skid_valid_q[c] <= 1'b0;
-      end else begin
-        addr_port_valid_q[c] <= port_en & (addr_push[c] | addr_skid_valid_q[c] |
-                                           (addr_port_valid_q[c] & !addr_take[c]));
-        addr_skid_valid_q[c] <= !addr_take[c] &
-            (addr_skid_valid_q[c] | (addr_push[c] & addr_port_valid_q[c]));
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (addr_skid_valid_q[c] && addr_take[c]) begin
-        addr_port_q[c] <= addr_skid_q[c];
-      end else if (addr_push[c] && (!addr_port_valid_q[c] || addr_take[c])) begin
-        addr_port_q[c] <= in_addr;
-      end
-    end
-
-    always_ff @(posedge clk) begin
-      if (addr_push[c] && addr_port_valid_q[c] && !addr_take[c]) begin
-        addr_skid_q[c] <= in_addr;
-      end
-    end
-  end
-
-  // W stage, the same as the address stages
-  assign w_take = w_port_valid_q & m_axi.wready;
-  assign w_room = !w_skid_valid_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      w_port_valid_q <= 1'b0;
-      w_skid_valid_q <= 1'b0;
-    end else begin
-      w_port_valid_q <= port_en & (w_push | w_skid_valid_q | (w_port_valid_q & !w_take));
-      w_skid_valid_q <= !w_take & (w_skid_valid_q | (w_push & w_port_valid_q));
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (w_skid_valid_q && w_take) begin
-      w_port_q <= w_skid_q;
-    end else if (w_push && (!w_port_valid_q || w_take)) begin
-      w_port_q <= w_in;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (w_push && w_port_valid_q && !w_take) begin
-      w_skid_q <= w_in;
-    end
-  end
-
-  assign m_axi.arvalid = addr_port_valid_q[CH_AR];
-  assign m_axi.arid    = addr_port_q[CH_AR].id;
-  assign m_axi.araddr  = addr_port_q[CH_AR].addr;
-  assign m_axi.arlen   = 8'(addr_port_q[CH_AR].len);
+  assign m_axi.arid    = ar_port.id;
+  assign m_axi.araddr  = ar_port.addr;
+  assign m_axi.arlen   = 8'(ar_port.len);
   assign m_axi.arsize  = AXI_SIZE_64B;
   assign m_axi.arburst = AXI_BURST_INCR;
   assign m_axi.arlock  = 1'b0;
   assign m_axi.arcache = 4'd0;
-  assign m_axi.arprot  = addr_port_q[CH_AR].prot;
-  assign m_axi.awvalid = addr_port_valid_q[CH_AW];
-  assign m_axi.awid    = addr_port_q[CH_AW].id;
-  assign m_axi.awaddr  = addr_port_q[CH_AW].addr;
-  assign m_axi.awlen   = 8'(addr_port_q[CH_AW].len);
+  assign m_axi.arprot  = ar_port.prot;
+  assign m_axi.awid    = aw_port.id;
+  assign m_axi.awaddr  = aw_port.addr;
+  assign m_axi.awlen   = 8'(aw_port.len);
   assign m_axi.awsize  = AXI_SIZE_64B;
   assign m_axi.awburst = AXI_BURST_INCR;
   assign m_axi.awlock  = 1'b0;
   assign m_axi.awcache = 4'd0;
-  assign m_axi.awprot  = addr_port_q[CH_AW].prot;
-  assign m_axi.wvalid  = w_port_valid_q;
-  assign m_axi.wdata   = w_port_q.data;
-  assign m_axi.wstrb   = w_port_q.strb;
-  assign m_axi.wlast   = w_port_q.last;
+  assign m_axi.awprot  = aw_port.prot;
+  assign m_axi.wdata   = w_port.data;
+  assign m_axi.wstrb   = w_port.strb;
+  assign m_axi.wlast   = w_port.last;
 
   // Request context
   ctx_t              ctx_in;
@@ -341,15 +303,6 @@ module atl_completer #(
   rbeat_t                   r_beat;
   logic                     r_valid;
   logic                     r_take;
-  logic                     r_push;
-  logic   [SLICE_CNT_W-1:0] r_count;
-  logic   [SLICE_CNT_W-1:0] r_count_next;
-  logic                     rready_q;
-  rbeat_t                   r_in;
-  logic                     r_head_valid_q;
-  logic                     r_skid_valid_q;
-  rbeat_t                   r_head_q;
-  rbeat_t                   r_skid_q;
   bbeat_t                   b_beat;
   logic                     b_valid;
   logic                     b_take;
@@ -358,55 +311,41 @@ module atl_completer #(
   logic   [SLICE_CNT_W-1:0] b_count_next;
   logic                     bready_q;
 
-  // The readies are flops set from the slice occupancy after this cycle's
+  // The B ready is a flop set from the slice occupancy after this cycle's
   // push and pop, so a full slice never sees another beat.
-  assign r_push = m_axi.rvalid & rready_q;
   assign b_push = m_axi.bvalid & bready_q;
-  assign r_count_next = r_count + SLICE_CNT_W'(r_push) - SLICE_CNT_W'(r_valid & r_take);
   assign b_count_next = b_count + SLICE_CNT_W'(b_push) - SLICE_CNT_W'(b_valid & b_take);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rready_q <= 1'b0;
       bready_q <= 1'b0;
     end else begin
-      rready_q <= port_en & (r_count_next != SLICE_CNT_W'(SLICE_DEPTH));
       bready_q <= port_en & (b_count_next != SLICE_CNT_W'(SLICE_DEPTH));
     end
   end
 
-  assign m_axi.rready = rready_q;
   assign m_axi.bready = bready_q;
 
-  // The R slice keeps its head in a flop, because the beat's ID starts the
-  // list lookup and the response push behind it. The skid entry loads
-  // whenever it is empty, so only its valid bit depends on the pop.
-  assign r_in    = '{id: m_axi.rid, data: m_axi.rdata, resp: m_axi.rresp, last: m_axi.rlast};
-  assign r_valid = r_head_valid_q;
-  assign r_beat  = r_head_q;
-  assign r_count = SLICE_CNT_W'(r_head_valid_q) + SLICE_CNT_W'(r_skid_valid_q);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      r_head_valid_q <= 1'b0;
-      r_skid_valid_q <= 1'b0;
-    end else begin
-      r_head_valid_q <= r_push | r_skid_valid_q | (r_head_valid_q & !r_take);
-      r_skid_valid_q <= r_head_valid_q & !r_take & (r_skid_valid_q | r_push);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!r_head_valid_q || r_take) begin
-      r_head_q <= r_skid_valid_q ? r_skid_q : r_in;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!r_skid_valid_q) begin
-      r_skid_q <= r_in;
-    end
-  end
+  // The R head stays valid when port_en falls, because its ID starts the list
+  // lookup and the response push behind it, and rready is the gated flop
+  // instead. The registers load whenever they are free, so only the valid bits
+  // wait on the lookup.
+  atl_reg_slice #(
+      .WIDTH     ($bits(rbeat_t)),
+      .GATE_VALID(1'b0),
+      .GATE_READY(1'b1),
+      .EAGER_LOAD(1'b1)
+  ) u_r_slice (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .port_en  (port_en),
+      .in_valid (m_axi.rvalid),
+      .in_ready (m_axi.rready),
+      .in_data  ({m_axi.rid, m_axi.rdata, m_axi.rresp, m_axi.rlast}),
+      .out_valid(r_valid),
+      .out_ready(r_take),
+      .out_data (r_beat)
+  );
 
   /* verilator lint_off PINCONNECTEMPTY */
   // The slice is never full while its ready is high
@@ -728,7 +667,7 @@ module atl_completer #(
   end
 
   assign pwr.completer_busy = (|busy) | markers_open | tx_busy | in_write |
-      (|addr_port_valid_q) | (|addr_skid_valid_q) | w_port_valid_q | w_skid_valid_q | r_valid |
+      m_axi.arvalid | !ar_room | m_axi.awvalid | !aw_room | m_axi.wvalid | !w_room | r_valid |
       b_valid | rd_done_valid | wr_done_valid | timeout_valid;
 
 endmodule

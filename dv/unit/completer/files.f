@@ -7,6 +7,7 @@ rtl/common/atl_clock_gate.sv
 rtl/common/atl_reset.sv
 rtl/common/atl_fifo.sv
 rtl/common/atl_ram_1r1w.sv
+rtl/common/atl_reg_slice.sv
 rtl/completer/atl_completer_lists.sv
 rtl/completer/atl_completer_slots.sv
 rtl/completer/atl_completer_timer.sv
