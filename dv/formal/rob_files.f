@@ -11,6 +11,7 @@ atl_gated_bank.sv
 atl_fifo.sv
 atl_read_stage.sv
 atl_fifo_ram.sv
+atl_reg_slice.sv
 atl_rob_list.sv
 atl_rob_rd.sv
 atl_rob_wr.sv
