@@ -30,13 +30,15 @@ EXCEPTED = {
 }
 CLOCK = "clk"
 
-# Nets that move while idle but hold nothing. The AXI ready inputs follow the
-# testbench's random ready pattern. The timer's entry age is combinational in
+# Nets that move while idle but hold nothing. The AXI ready inputs, and the
+# output slice ports they feed, follow the testbench's random ready pattern. The timer's entry age is combinational in
 # the epoch counters and the held read word.
 NOT_STORAGE = {
     "u_rob": {"b_ready", "r_ready"},
     "u_rob.u_wr": {"b_ready"},
     "u_rob.u_rd": {"r_ready"},
+    "u_rob.u_wr.u_b_slice": {"out_ready"},
+    "u_rob.u_rd.u_r_slice": {"out_ready"},
     "u_timeout": {"entry_age"},
 }
 
