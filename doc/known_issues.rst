@@ -57,6 +57,6 @@ Weaknesses
    * - Duplicate responses held very long
      - A copy of a response that arrives after its tag was allocated 16 more times matches the new request. The interface specification forbids such a copy, and nothing in the block can detect it.
    * - Idle target scope
-     - ``make idle_target`` measures both builds with seeds 1 and 2. Besides the timebase and epoch counters it excludes five named nets that hold no state: the R and B ready inputs of the reorder buffer, which follow the testbench, and the timer's combinational entry age.
+     - ``make idle_target`` measures both builds with seeds 1 and 2. Besides the timebase and epoch counters it excludes seven named nets that hold no state: the R and B ready inputs of the reorder buffer and of its two output slices, which follow the testbench, and the timer's combinational entry age.
    * - Link credit floor
      - A write starts only when VC 0 holds one credit more than its beats, so the link layer must advertise at least 6 VC 0 credits.
