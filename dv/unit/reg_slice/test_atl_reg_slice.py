@@ -1,0 +1,272 @@
+"""Unit tests of atl_reg_slice against a queue model."""
+
+import os
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import FallingEdge, RisingEdge, Timer
+
+# Cycle watchdog, far above any test's need
+WATCHDOG_CYCLES = 40_000
+
+
+def unit_config():
+    config = {}
+    for item in os.environ.get("ATL_UNIT_CONFIG", "").split():
+        name, value = item.split("=")
+        config[name] = int(value, 0)
+    for name in ("WIDTH", "SKID", "GATE_VALID"):
+        assert name in config, f"ATL_UNIT_CONFIG does not give {name}"
+    return config
+
+
+def bit(signal, name):
+    text = str(signal.value)
+    assert text in ("0", "1"), f"{name} is {text}"
+    return int(text)
+
+
+def word(signal, name):
+    text = str(signal.value)
+    assert set(text) <= {"0", "1"}, f"{name} is {text}"
+    return int(text, 2)
+
+
+class SliceModel:
+    """Beats held by the slice, oldest first, and the port_en of the last edge."""
+
+    def __init__(self, skid, gate_valid):
+        self.skid = skid
+        self.gate_valid = gate_valid
+        self.capacity = 2 if skid else 1
+        self.beats = deque()
+        self.last_port_en = 1
+
+    def out_valid(self):
+        return int(bool(self.beats) and (self.last_port_en or not self.gate_valid))
+
+    def in_ready(self, out_valid, out_ready):
+        if self.skid:
+            # Skid entry empty
+            return int(len(self.beats) < 2)
+        return int(not self.beats or (out_valid and out_ready))
+
+    def edge(self, rst_n, port_en, take, data, leave):
+        """Returns the beat that left, or None."""
+        left = self.beats.popleft() if leave else None
+        if take:
+            self.beats.append(data)
+        if not rst_n:
+            self.beats.clear()
+        assert len(self.beats) <= self.capacity, \
+            f"slice holds {len(self.beats)} beats, more than {self.capacity}"
+        self.last_port_en = port_en
+        return left
+
+
+class Bench:
+    def __init__(self, dut, seed_offset=0):
+        self.dut = dut
+        config = unit_config()
+        self.width = config["WIDTH"]
+        self.skid = config["SKID"]
+        self.gate_valid = config["GATE_VALID"]
+        self.model = SliceModel(self.skid, self.gate_valid)
+        self.rng = random.Random(int(os.environ.get("ATL_SEED", "1")) * 1000 + seed_offset)
+        self.cycle = 0
+        self.sent = 0
+        self.received = []
+        self.taken = []
+        self.took = 0
+        self.left = 0
+
+    async def start(self):
+        dut = self.dut
+        Clock(dut.clk, 10, unit="ns").start()
+        cocotb.start_soon(self.watchdog())
+        dut.rst_n.value = 0
+        dut.port_en.value = 1
+        dut.in_valid.value = 0
+        dut.in_data.value = 0
+        dut.out_ready.value = 0
+        for _ in range(3):
+            await FallingEdge(dut.clk)
+        self.model = SliceModel(self.skid, self.gate_valid)
+
+    async def watchdog(self):
+        for _ in range(WATCHDOG_CYCLES):
+            await RisingEdge(self.dut.clk)
+        assert False, f"watchdog: test still running after {WATCHDOG_CYCLES} cycles"
+
+    def random_data(self):
+        return self.rng.getrandbits(self.width)
+
+    async def step(self, in_valid, out_ready, port_en=1, rst_n=1, data=None):
+        """One cycle: checks the outputs of the last edge, drives the next inputs,
+        then follows the handshakes of the coming edge in the model."""
+        dut = self.dut
+        model = self.model
+        await FallingEdge(dut.clk)
+
+        # Outputs of the last edge
+        out_valid = bit(dut.out_valid, "out_valid")
+        assert out_valid == model.out_valid(), \
+            f"cycle {self.cycle}: out_valid {out_valid}, model holds {len(model.beats)} beats " \
+            f"with port_en {model.last_port_en} at the last edge"
+        out_data = word(dut.out_data, "out_data") if out_valid else None
+        if out_valid:
+            assert out_data == model.beats[0], \
+                f"cycle {self.cycle}: out_data {out_data:#x}, expected {model.beats[0]:#x}"
+        ready_before = bit(dut.in_ready, "in_ready")
+
+        # Next inputs
+        if data is None:
+            data = self.random_data()
+        in_valid = int(in_valid and rst_n)
+        dut.rst_n.value = rst_n
+        dut.port_en.value = port_en
+        dut.in_valid.value = in_valid
+        dut.in_data.value = data
+        dut.out_ready.value = out_ready
+        await Timer(1, unit="ns")
+
+        # The port outputs must not follow the inputs before the edge
+        assert bit(dut.out_valid, "out_valid") == out_valid, \
+            f"cycle {self.cycle}: out_valid changed between edges"
+        if out_valid:
+            assert word(dut.out_data, "out_data") == out_data, \
+                f"cycle {self.cycle}: out_data changed between edges"
+        in_ready = bit(dut.in_ready, "in_ready")
+        expected_ready = model.in_ready(out_valid, out_ready)
+        assert in_ready == expected_ready, \
+            f"cycle {self.cycle}: in_ready {in_ready}, expected {expected_ready} " \
+            f"(model holds {len(model.beats)} beats, out_valid {out_valid}, out_ready {out_ready})"
+        if self.skid:
+            assert in_ready == ready_before, f"cycle {self.cycle}: in_ready changed between edges"
+
+        take = in_valid and in_ready
+        leave = out_valid and out_ready
+        left = model.edge(rst_n, port_en, take, data, leave)
+        if take:
+            self.taken.append(data)
+            self.took += 1
+        if leave:
+            self.received.append(left)
+            self.left += 1
+        self.cycle += 1
+        return take, leave
+
+    async def drain(self, limit=20):
+        for _ in range(limit):
+            if not self.model.beats:
+                break
+            await self.step(0, 1)
+        assert not self.model.beats, f"{len(self.model.beats)} beats not delivered"
+        await self.step(0, 1)
+
+    def check_all_delivered(self):
+        assert self.received == self.taken, "beats out of order, lost or repeated"
+
+
+async def random_phase(bench, cycles, valid_rate, ready_rate):
+    for _ in range(cycles):
+        await bench.step(int(bench.rng.random() < valid_rate), int(bench.rng.random() < ready_rate))
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    bench = Bench(dut, 1)
+    await bench.start()
+    for valid_rate, ready_rate in ((0.5, 0.5), (0.9, 0.3), (0.3, 0.9), (1.0, 0.7), (0.7, 1.0),
+                                   (0.95, 0.95), (0.1, 0.1)):
+        await random_phase(bench, 800, valid_rate, ready_rate)
+    await bench.drain()
+    bench.check_all_delivered()
+    assert bench.took > 2500, f"only {bench.took} beats taken"
+    dut._log.info("%d beats through the slice", bench.took)
+
+
+@cocotb.test()
+async def test_full_throughput(dut):
+    bench = Bench(dut, 2)
+    await bench.start()
+    beats = 64
+
+    # Ready held high, a beat offered every cycle
+    for index in range(beats):
+        take, _ = await bench.step(1, 1)
+        assert take, f"beat {index} not taken in its own cycle"
+    leaves = 0
+    for _ in range(2):
+        _, leave = await bench.step(0, 1)
+        leaves += leave
+    assert bench.left == beats, f"{bench.left} of {beats} beats out after {beats + 2} cycles"
+    assert leaves == 1, "the last beat did not leave one cycle after it was taken"
+    bench.check_all_delivered()
+
+    # Again after the slice was filled behind a stalled consumer
+    for _ in range(4):
+        await bench.step(1, 0)
+    start = bench.left
+    for _ in range(beats):
+        await bench.step(1, 1)
+    assert bench.left - start == beats, \
+        f"{bench.left - start} beats out in {beats} cycles from a full slice"
+    await bench.drain()
+    bench.check_all_delivered()
+
+
+@cocotb.test()
+async def test_port_enable_low_mid_traffic(dut):
+    bench = Bench(dut, 3)
+    await bench.start()
+    rng = bench.rng
+    for window in (1, 2, 3, 5, 12, 1, 40):
+        await random_phase(bench, rng.randint(5, 30), 0.8, 0.7)
+        for index in range(window):
+            await bench.step(int(rng.random() < 0.8), int(rng.random() < 0.7), port_en=0)
+            if bench.gate_valid and index > 0:
+                assert bit(dut.out_valid, "out_valid") == 0, "out_valid high with port_en low"
+        await bench.step(int(rng.random() < 0.8), int(rng.random() < 0.7), port_en=1)
+        if bench.gate_valid:
+            assert bit(dut.out_valid, "out_valid") == 0, "out_valid high with port_en low"
+
+    # Ready high through the window, so only the gate holds the beats back
+    await random_phase(bench, 10, 1.0, 0.0)
+    await bench.step(0, 0, port_en=0)
+    for _ in range(6):
+        await bench.step(0, 1, port_en=0)
+    if bench.gate_valid:
+        assert len(bench.model.beats) == bench.model.capacity, "beats left while port_en was low"
+    await bench.drain()
+    bench.check_all_delivered()
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    bench = Bench(dut, 4)
+    await bench.start()
+    rng = bench.rng
+    for length in (1, 2, 4, 1, 3):
+        await random_phase(bench, rng.randint(10, 40), 0.8, 0.5)
+
+        # Fill the slice, then reset it with beats offered
+        await random_phase(bench, 4, 1.0, 0.0)
+        assert bench.model.beats
+        for _ in range(length):
+            await bench.step(1, int(rng.random() < 0.5), port_en=rng.randint(0, 1), rst_n=0)
+        lost = len(bench.taken) - len(bench.received)
+        del bench.taken[len(bench.received):]
+
+        # An access in the first cycle after reset
+        take, _ = await bench.step(1, 0)
+        assert take, "beat not taken in the first cycle after reset"
+        assert bit(dut.out_valid, "out_valid") == 0
+        _, leave = await bench.step(0, 1)
+        assert leave, "the first beat after reset did not come out"
+        dut._log.info("reset of %d cycles emptied %d beats", length, lost)
+    await random_phase(bench, 200, 0.7, 0.7)
+    await bench.drain()
+    bench.check_all_delivered()
