@@ -5,10 +5,35 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
+from cocotb.handle import HierarchyArrayObject, HierarchyObject
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
 # Cycle watchdog, far above any test's need
 WATCHDOG_CYCLES = 40_000
+
+
+def has_signal(scope, name):
+    try:
+        getattr(scope, name)
+    except AttributeError:
+        return False
+    return True
+
+
+def find_clock_gates(scope, found):
+    """Instances below scope that carry the ports of atl_clock_gate.
+
+    Poppy may log an undecodable GPI message while some scopes are iterated. The
+    lookups are not affected, and a gate missed there fails the count check."""
+    for child in scope:
+        if isinstance(child, HierarchyObject):
+            if all(has_signal(child, name) for name in ("clk", "en", "test_en", "clk_gated")):
+                found.append(child)
+                continue
+            find_clock_gates(child, found)
+        elif isinstance(child, HierarchyArrayObject):
+            find_clock_gates(child, found)
+    return found
 
 
 def unit_config():
@@ -40,6 +65,11 @@ class Bench:
         self.cycle = 0
         self.writes = 0
         self.compared = 0
+
+        # Clock gates and the group each one was seen to serve
+        self.gates = []
+        self.gate_group = {}
+        self.gate_checks = 0
 
     async def start(self):
         dut = self.dut
@@ -81,6 +111,36 @@ class Bench:
                 f"cycle {self.cycle}: entry {index} is {int(text, 2):#x}, expected {expected:#x}"
             self.compared += 1
 
+    def expected_gates(self, we, waddr, rst_n):
+        """Enables that the coming edge needs: every gate in reset with RESET=1,
+        else the group of a written entry, else none. Returns a group or 'all'."""
+        if self.reset and not rst_n:
+            return "all"
+        if we and waddr < self.depth:
+            return waddr // self.group_size
+        return None
+
+    def check_gates(self, name, expected):
+        levels = []
+        for gate in self.gates:
+            text = str(getattr(gate, name).value)
+            assert text in ("0", "1"), f"cycle {self.cycle}: {gate._path}.{name} is {text}"
+            levels.append(int(text))
+        where = f"cycle {self.cycle}: {name} of the gates is {levels}"
+        if expected == "all":
+            assert all(levels), f"{where}, expected all high in reset"
+        elif expected is None:
+            assert not any(levels), f"{where}, expected all low without a write"
+        else:
+            assert sum(levels) == 1, f"{where}, expected one high for a write to group {expected}"
+            gate = levels.index(1)
+            group = self.gate_group.setdefault(gate, expected)
+            assert group == expected, \
+                f"{where}, gate {gate} opened for group {expected} after it opened for group {group}"
+            assert list(self.gate_group.values()).count(expected) == 1, \
+                f"{where}, two gates opened for group {expected}"
+        self.gate_checks += 1
+
     async def step(self, we=0, waddr=0, wdata=0, rst_n=1):
         """One cycle: inputs are driven just after the rising edge, while the clock is
         high, and every entry is checked against the model after the edge."""
@@ -94,8 +154,15 @@ class Bench:
         dut.wdata.value = wdata
         await FallingEdge(dut.clk)
         assert self.read_entries() == seen, f"cycle {self.cycle}: q changed between edges"
+        expected = self.expected_gates(we, waddr, rst_n)
+        if self.gates:
+            self.check_gates("en", expected)
         await RisingEdge(dut.clk)
         await Timer(1, unit="ns")
+
+        # Gated clocks are high here only where the edge just passed reached a group
+        if self.gates:
+            self.check_gates("clk_gated", expected)
 
         # Model update for the edge just passed
         if self.reset and not rst_n:
@@ -187,3 +254,29 @@ async def test_reset_mid_traffic(dut):
         await bench.step()
     await bench.random_writes(200, 0.7)
     bench.finish()
+
+
+@cocotb.test()
+async def test_gate_enables(dut):
+    bench = Bench(dut, 3)
+    await bench.start()
+    bench.gates = find_clock_gates(dut.u_bank, [])
+    groups = len(bench.groups())
+    assert len(bench.gates) == groups, \
+        f"found {len(bench.gates)} clock gates in the bank, expected one per group ({groups})"
+
+    await bench.random_writes(400, 0.5)
+    for group in bench.groups():
+        await bench.random_writes(20, 1.0, group)
+    for _ in range(60):
+        waddr = bench.rng.randrange(bench.addr_space)
+        await bench.step(1, waddr, bench.rng.getrandbits(bench.width))
+    for length in (1, 3):
+        await bench.random_writes(20, 0.7)
+        for _ in range(length):
+            await bench.step(0, 0, 0, rst_n=0)
+    await bench.random_writes(200, 0.3)
+    bench.finish()
+    assert len(bench.gate_group) == groups, \
+        f"only {len(bench.gate_group)} of {groups} gates were seen to open for a write"
+    dut._log.info("gate enables and gated clocks checked in %d samples", bench.gate_checks)
