@@ -23,8 +23,9 @@ def has_signal(scope, name):
 def find_clock_gates(scope, found):
     """Instances below scope that carry the ports of atl_clock_gate.
 
-    Poppy may log an undecodable GPI message while some scopes are iterated. The
-    lookups are not affected, and a gate missed there fails the count check."""
+    The default simulator may log an undecodable GPI message while some scopes
+    are iterated. The lookups are not affected, and a gate missed there fails
+    the count check."""
     for child in scope:
         if isinstance(child, HierarchyObject):
             if all(has_signal(child, name) for name in ("clk", "en", "test_en", "clk_gated")):
