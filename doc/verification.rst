@@ -369,6 +369,86 @@ The testbenches of the ingress, the reorder buffer, the link interface and the c
      - ``test_drain_low_power``
      - a drain started in low power is timed only once the link is up again, so a wake-up longer than the drain timeout still lets the answer in
 
+Unit tests of the shared modules
+--------------------------------
+
+The register slice ``atl_reg_slice`` and the gated flop bank ``atl_gated_bank`` have unit tests of their own, written from the contracts of the two modules. Each target builds its module once per parameter set, with the parameters given as ``-G`` options, and runs the same tests on every build. Expected values come from a Python queue or array model. A cycle watchdog fails any test still running after 40,000 cycles.
+
+``make test_unit_reg_slice`` builds the slice at WIDTH 16 with each of the four settings of SKID and GATE_VALID (targets ``test_unit_reg_slice_skid_gated``, ``_skid_ungated``, ``_plain_gated`` and ``_plain_ungated``). Parameters added to the slice since its contract are left at their defaults. Inputs change at the falling edge and fresh random data is offered every cycle, taken or not. In every cycle the bench checks the following:
+
+* ``out_valid`` is high exactly when the model holds a beat, and with GATE_VALID 1 also ``port_en`` was high at the last edge. ``out_data`` equals the oldest beat.
+* ``in_ready`` is high when the skid entry is empty in the model (SKID 1), or equals ``!full || (out_valid && out_ready)`` (SKID 0).
+* ``out_valid``, ``out_data`` and, with SKID 1, ``in_ready`` do not change between edges.
+* The model never holds more than 2 beats (SKID 1) or 1 beat (SKID 0).
+
+At the end of each test every beat taken has come out once and in order, apart from those that a reset emptied.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_random_traffic``
+     - 5,600 cycles in seven phases, with ``in_valid`` and ``out_ready`` each high in 10% to 100% of cycles
+   * - ``test_full_throughput``
+     - 64 beats offered back to back with ``out_ready`` held high are taken in 64 cycles and all out one cycle later, and 64 more from a full slice leave in 64 cycles
+   * - ``test_port_enable_low_mid_traffic``
+     - ``port_en`` low for 1 to 40 cycles in random traffic, then for 7 cycles behind a full slice, with ``out_ready`` high in all but the first. With GATE_VALID 1 ``out_valid`` stays low through the window and the slice keeps all its beats, which come out afterwards
+   * - ``test_reset_mid_traffic``
+     - resets of 1 to 4 cycles, each with the slice full, empty it, and a beat offered in the first cycle after reset is taken and comes out in the next
+
+``make test_unit_gated_bank`` builds the bank at the four configurations below. The wrapper ``tb_atl_gated_bank`` gives ``q`` as one flat vector.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - WIDTH
+     - DEPTH
+     - GROUP_SIZE
+     - RESET
+     - RESET_VALUE
+   * - ``test_unit_gated_bank_d8_g2_noreset``
+     - 16
+     - 8
+     - 2
+     - 0
+     -
+   * - ``test_unit_gated_bank_d8_g2_reset``
+     - 16
+     - 8
+     - 2
+     - 1
+     - 0xA5C3
+   * - ``test_unit_gated_bank_d12_g4_noreset``
+     - 12
+     - 12
+     - 4
+     - 0
+     -
+   * - ``test_unit_gated_bank_d12_g4_reset``
+     - 12
+     - 12
+     - 4
+     - 1
+     - 0x5A7
+
+Inputs change just after the rising edge, while the clock is high, so a gate whose enable is not latched would open in mid-cycle. Every entry is compared with the model in every cycle, and ``q`` must not change between edges. An entry without reset is unknown until it is written, so until then it only has to keep the value it was first seen with.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_random_writes``
+     - about 3,000 cycles of writes at rates from 10% to 100%, bursts into each group and across each group boundary, one entry written in consecutive cycles, every entry in address order, and writes to addresses past DEPTH (12 to 15 at DEPTH 12), which must change nothing
+   * - ``test_reset_mid_traffic``
+     - resets of 1 to 5 cycles in mid-traffic, each followed by a write in the first cycle after it. With RESET 1 no write is offered in reset and every entry then holds RESET_VALUE. With RESET 0 writes go on through the reset and land, and no entry changes otherwise
+   * - ``test_gate_enables``
+     - the ``en`` input and the gated clock of every clock gate in every cycle. The bench finds the gates by looking up the ports of ``atl_clock_gate`` below the bank, so it uses no internal names, and needs one per group. In a write cycle exactly one gate is enabled and pulses, always the same one for a group, without a write none is, and in reset with RESET 1 all are
+
+Both targets pass on the simulator in ``tools/`` and with ``SIM=verilator``. To show that the tests can fail, we applied faults to copies of the two modules and ran both targets on the simulator in ``tools/``. Every slice fault failed the slice tests: skid data never loaded, the skid entry never marked full or not cleared by reset, ``out_valid`` not gated by ``port_en``, ``in_ready`` taken from the port register instead of the skid entry, the SKID 0 ready without its ``out_valid && out_ready`` term, and the port register not refilled from the skid entry or loaded from ``in_data`` while the skid entry holds a beat. Every bank fault but one failed the bank tests: each gate driven by the next group's enable, a write landing at ``waddr + 1``, no gate enable in reset, a reset value of 0, a group range one entry too wide, a gate's test enable tied high, and a group enable that ignores ``we``. The last three are seen only by ``test_gate_enables``. The fault that survived drops ``we`` from the entry's own write condition. It is equivalent, because a group's clock runs only in reset or in a cycle that writes that group. A run on Verilator of three of these faults failed too.
+
 Cover points
 ------------
 
