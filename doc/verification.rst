@@ -393,7 +393,7 @@ At the end of each test every beat taken has come out once and in order, apart f
    * - ``test_full_throughput``
      - 64 beats offered back to back with ``out_ready`` held high are taken in 64 cycles and all out one cycle later, and 64 more from a full slice leave in 64 cycles
    * - ``test_port_enable_low_mid_traffic``
-     - ``port_en`` low for 1 to 40 cycles in random traffic, then for 7 cycles behind a full slice, with ``out_ready`` high in all but the first. With GATE_VALID 1 ``out_valid`` stays low through the window and the slice keeps all its beats, which come out afterwards
+     - ``port_en`` low for 1 to 40 cycles in random traffic, then for 7 cycles behind a full slice, with ``out_ready`` high in all but the first. With GATE_VALID 1 ``out_valid`` is low from the cycle after ``port_en`` falls to the cycle after it rises, and the slice keeps all its beats, which come out afterwards
    * - ``test_reset_mid_traffic``
      - resets of 1 to 4 cycles, each with the slice full, empty it, and a beat offered in the first cycle after reset is taken and comes out in the next
 
