@@ -76,7 +76,6 @@ class Bench:
         self.model = SliceModel(self.skid, self.gate_valid)
         self.rng = random.Random(int(os.environ.get("ATL_SEED", "1")) * 1000 + seed_offset)
         self.cycle = 0
-        self.sent = 0
         self.received = []
         self.taken = []
         self.took = 0
@@ -103,7 +102,7 @@ class Bench:
     def random_data(self):
         return self.rng.getrandbits(self.width)
 
-    async def step(self, in_valid, out_ready, port_en=1, rst_n=1, data=None):
+    async def step(self, in_valid, out_ready, port_en=1, rst_n=1):
         """One cycle: checks the outputs of the last edge, drives the next inputs,
         then follows the handshakes of the coming edge in the model."""
         dut = self.dut
@@ -122,8 +121,7 @@ class Bench:
         ready_before = bit(dut.in_ready, "in_ready")
 
         # Next inputs
-        if data is None:
-            data = self.random_data()
+        data = self.random_data()
         in_valid = int(in_valid and rst_n)
         dut.rst_n.value = rst_n
         dut.port_en.value = port_en
