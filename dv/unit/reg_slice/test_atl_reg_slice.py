@@ -19,6 +19,9 @@ def unit_config():
         config[name] = int(value, 0)
     for name in ("WIDTH", "SKID", "GATE_VALID"):
         assert name in config, f"ATL_UNIT_CONFIG does not give {name}"
+    for name in ("GATE_READY", "EAGER_LOAD", "GATE_CLOCK"):
+        config.setdefault(name, 0)
+    assert config["SKID"] or not config["GATE_READY"], "GATE_READY needs SKID"
     return config
 
 
@@ -35,19 +38,25 @@ def word(signal, name):
 
 
 class SliceModel:
-    """Beats held by the slice, oldest first, and the port_en of the last edge."""
+    """Beats held by the slice, oldest first, and the port_en of the last edge.
+    With GATE_READY it also holds the in_ready flop, which starts low because
+    the last edge before the model is made is in reset."""
 
-    def __init__(self, skid, gate_valid):
+    def __init__(self, skid, gate_valid, gate_ready=0):
         self.skid = skid
         self.gate_valid = gate_valid
+        self.gate_ready = gate_ready
         self.capacity = 2 if skid else 1
         self.beats = deque()
         self.last_port_en = 1
+        self.ready_q = 0
 
     def out_valid(self):
         return int(bool(self.beats) and (self.last_port_en or not self.gate_valid))
 
     def in_ready(self, out_valid, out_ready):
+        if self.gate_ready:
+            return self.ready_q
         if self.skid:
             # Skid entry empty
             return int(len(self.beats) < 2)
@@ -63,6 +72,7 @@ class SliceModel:
         assert len(self.beats) <= self.capacity, \
             f"slice holds {len(self.beats)} beats, more than {self.capacity}"
         self.last_port_en = port_en
+        self.ready_q = int(bool(port_en and rst_n and len(self.beats) < 2))
         return left
 
 
@@ -73,7 +83,8 @@ class Bench:
         self.width = config["WIDTH"]
         self.skid = config["SKID"]
         self.gate_valid = config["GATE_VALID"]
-        self.model = SliceModel(self.skid, self.gate_valid)
+        self.gate_ready = config["GATE_READY"]
+        self.model = SliceModel(self.skid, self.gate_valid, self.gate_ready)
         self.rng = random.Random(int(os.environ.get("ATL_SEED", "1")) * 1000 + seed_offset)
         self.cycle = 0
         self.received = []
@@ -92,7 +103,11 @@ class Bench:
         dut.out_ready.value = 0
         for _ in range(3):
             await FallingEdge(dut.clk)
-        self.model = SliceModel(self.skid, self.gate_valid)
+        self.model = SliceModel(self.skid, self.gate_valid, self.gate_ready)
+
+        # A gated in_ready is low in the first cycle after reset
+        if self.gate_ready:
+            await self.step(0, 0)
 
     async def watchdog(self):
         for _ in range(WATCHDOG_CYCLES):
@@ -258,7 +273,11 @@ async def test_reset_mid_traffic(dut):
         lost = len(bench.taken) - len(bench.received)
         del bench.taken[len(bench.received):]
 
-        # An access in the first cycle after reset
+        # An access in the first cycle after reset. A gated in_ready took
+        # rst_n low at the last edge, so the beat waits one cycle there.
+        if bench.gate_ready:
+            take, _ = await bench.step(1, 0)
+            assert not take, "beat taken in the first cycle after reset with in_ready gated"
         take, _ = await bench.step(1, 0)
         assert take, "beat not taken in the first cycle after reset"
         assert bit(dut.out_valid, "out_valid") == 0
@@ -268,3 +287,62 @@ async def test_reset_mid_traffic(dut):
     await random_phase(bench, 200, 0.7, 0.7)
     await bench.drain()
     bench.check_all_delivered()
+
+
+@cocotb.test()
+async def test_port_enable_low_behind_full_slice(dut):
+    bench = Bench(dut, 5)
+    await bench.start()
+    rng = bench.rng
+    for window in (1, 2, 3, 6, 15, 1, 4):
+        await random_phase(bench, rng.randint(8, 30), 0.8, 0.7)
+
+        # Fill the slice behind a stalled consumer
+        await random_phase(bench, 3, 1.0, 0.0)
+        held = len(bench.model.beats)
+        assert held == bench.model.capacity, f"slice holds {held} beats after the fill"
+
+        # Beats offered and out_ready high while port_en is low
+        left_before = bench.left
+        readies = []
+        for _ in range(window):
+            await bench.step(1, 1, port_en=0)
+            readies.append(bit(dut.in_ready, "in_ready"))
+        delivered = bench.left - left_before
+
+        if bench.gate_valid:
+            # Only the beat shown at the last edge with port_en high leaves
+            assert delivered == 1, f"{delivered} beats left in a window of {window} cycles with port_en low"
+        elif bench.gate_ready:
+            # Completer form: the held beats drain, and nothing new comes in
+            assert delivered == min(window, held), \
+                f"{delivered} of {held} held beats delivered in {window} cycles with port_en low"
+            assert not any(readies[1:]), f"in_ready high with port_en low: {readies}"
+        else:
+            assert delivered == window, \
+                f"{delivered} beats delivered in {window} cycles with port_en low, ungated slice"
+
+        await random_phase(bench, rng.randint(2, 6), 0.8, 0.7)
+    await bench.drain()
+    bench.check_all_delivered()
+
+
+@cocotb.test()
+async def test_port_enable_random(dut):
+    bench = Bench(dut, 6)
+    await bench.start()
+    rng = bench.rng
+    port_en = 1
+    low_cycles = 0
+    for valid_rate, ready_rate in ((0.6, 0.6), (0.95, 0.4), (0.4, 0.95), (1.0, 1.0), (0.2, 0.3)):
+        for _ in range(600):
+            # Low windows of one cycle and longer
+            port_en = int(rng.random() < (0.85 if port_en else 0.4))
+            low_cycles += 1 - port_en
+            await bench.step(int(rng.random() < valid_rate), int(rng.random() < ready_rate),
+                             port_en=port_en)
+    await bench.drain()
+    bench.check_all_delivered()
+    assert low_cycles > 300, f"port_en low in only {low_cycles} cycles"
+    assert bench.took > 1000, f"only {bench.took} beats taken"
+    dut._log.info("%d beats through the slice, port_en low in %d cycles", bench.took, low_cycles)
