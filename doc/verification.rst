@@ -374,14 +374,62 @@ Unit tests of the shared modules
 
 The register slice ``atl_reg_slice`` and the gated flop bank ``atl_gated_bank`` have unit tests of their own, written from the contracts of the two modules. Each target builds its module once per parameter set, with the parameters given as ``-G`` options, and runs the same tests on every build. Expected values come from a Python queue or array model. A cycle watchdog fails any test still running after 40,000 cycles.
 
-``make test_unit_reg_slice`` builds the slice at WIDTH 16 with each of the four settings of SKID and GATE_VALID (targets ``test_unit_reg_slice_skid_gated``, ``_skid_ungated``, ``_plain_gated`` and ``_plain_ungated``). Parameters added to the slice since its contract are left at their defaults. Inputs change at the falling edge and fresh random data is offered every cycle, taken or not. In every cycle the bench checks the following:
+``make test_unit_reg_slice`` builds the slice at WIDTH 16 with the six settings below and runs the same tests on each. The first four cover SKID and GATE_VALID with the parameters added since the contract at their defaults. The last two are the settings of the reorder buffer's R output slice and of the completer's R input slice.
 
-* ``out_valid`` is high exactly when the model holds a beat, and with GATE_VALID 1 also ``port_en`` was high at the last edge. ``out_data`` equals the oldest beat.
-* ``in_ready`` is high when the skid entry is empty in the model (SKID 1), or equals ``!full || (out_valid && out_ready)`` (SKID 0).
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - SKID
+     - GATE_VALID
+     - GATE_READY
+     - EAGER_LOAD
+     - GATE_CLOCK
+   * - ``test_unit_reg_slice_skid_gated``
+     - 1
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``test_unit_reg_slice_skid_ungated``
+     - 1
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``test_unit_reg_slice_plain_gated``
+     - 0
+     - 1
+     - 0
+     - 0
+     - 0
+   * - ``test_unit_reg_slice_plain_ungated``
+     - 0
+     - 0
+     - 0
+     - 0
+     - 0
+   * - ``test_unit_reg_slice_rob_r_out``
+     - 0
+     - 1
+     - 0
+     - 0
+     - 1
+   * - ``test_unit_reg_slice_completer_r_in``
+     - 1
+     - 0
+     - 1
+     - 1
+     - 0
+
+Inputs change at the falling edge and fresh random data is offered every cycle, taken or not, so with EAGER_LOAD 1 the data registers often hold data that no beat carried. In every cycle the bench checks the following:
+
+* ``out_valid`` is high exactly when the model holds a beat, and with GATE_VALID 1 also ``port_en`` was high at the last edge. While ``out_valid`` is high, ``out_data`` equals the oldest beat. Its value while ``out_valid`` is low is not checked.
+* ``in_ready`` is high when the skid entry is empty in the model (SKID 1), or equals ``!full || (out_valid && out_ready)`` (SKID 0). With GATE_READY 1 it is high exactly when ``port_en`` and ``rst_n`` were high at the last edge and the skid entry of the model was empty after it, so it is low in the cycle after ``port_en`` or ``rst_n`` was low.
 * ``out_valid``, ``out_data`` and, with SKID 1, ``in_ready`` do not change between edges.
 * The model never holds more than 2 beats (SKID 1) or 1 beat (SKID 0).
 
-At the end of each test every beat taken has come out once and in order, apart from those that a reset emptied.
+GATE_CLOCK changes nothing at the ports, so its build runs the same checks, which fail if a clock gate stays shut when its register must load. With GATE_READY 1 each test starts with one idle cycle after reset, because ``in_ready`` is low then. At the end of each test every beat taken has come out once and in order, apart from those that a reset emptied.
 
 .. list-table::
    :header-rows: 1
@@ -395,7 +443,11 @@ At the end of each test every beat taken has come out once and in order, apart f
    * - ``test_port_enable_low_mid_traffic``
      - ``port_en`` low for 1 to 40 cycles in random traffic, then for 7 cycles behind a full slice, with ``out_ready`` high in all but the first. With GATE_VALID 1 ``out_valid`` is low from the cycle after ``port_en`` falls to the cycle after it rises, and the slice keeps all its beats, which come out afterwards
    * - ``test_reset_mid_traffic``
-     - resets of 1 to 4 cycles, each with the slice full, empty it, and a beat offered in the first cycle after reset is taken and comes out in the next
+     - resets of 1 to 4 cycles, each with the slice full, empty it, and a beat offered in the first cycle after reset is taken and comes out in the next. With GATE_READY 1 that beat is refused in the first cycle and taken in the second
+   * - ``test_port_enable_low_behind_full_slice``
+     - ``port_en`` low for 1 to 15 cycles behind a full slice, with a beat offered and ``out_ready`` high in every cycle. With GATE_VALID 1 only the beat shown at the edge before the window leaves. In the completer form (GATE_VALID 0, GATE_READY 1) the held beats all leave, nothing is taken and ``in_ready`` is low from the second cycle of the window. With neither gate a beat leaves in every cycle of the window
+   * - ``test_port_enable_random``
+     - 3,000 cycles of random traffic in five phases, with ``port_en`` low in windows of one cycle and longer, in about a quarter of the cycles
 
 ``make test_unit_gated_bank`` builds the bank at the four configurations below. The wrapper ``tb_atl_gated_bank`` gives ``q`` as one flat vector.
 
