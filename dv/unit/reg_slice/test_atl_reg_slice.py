@@ -304,11 +304,13 @@ async def test_port_enable_low_behind_full_slice(dut):
 
         # Beats offered and out_ready high while port_en is low
         left_before = bench.left
+        took_before = bench.took
         readies = []
         for _ in range(window):
             await bench.step(1, 1, port_en=0)
             readies.append(bit(dut.in_ready, "in_ready"))
         delivered = bench.left - left_before
+        taken = bench.took - took_before
 
         if bench.gate_valid:
             # Only the beat shown at the last edge with port_en high leaves
@@ -318,6 +320,7 @@ async def test_port_enable_low_behind_full_slice(dut):
             assert delivered == min(window, held), \
                 f"{delivered} of {held} held beats delivered in {window} cycles with port_en low"
             assert not any(readies[1:]), f"in_ready high with port_en low: {readies}"
+            assert taken == 0, f"{taken} beats taken into a full slice with port_en low"
         else:
             assert delivered == window, \
                 f"{delivered} beats delivered in {window} cycles with port_en low, ungated slice"
