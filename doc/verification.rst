@@ -447,7 +447,7 @@ GATE_CLOCK changes nothing at the ports, so its build runs the same checks, whic
    * - ``test_port_enable_low_behind_full_slice``
      - ``port_en`` low for 1 to 15 cycles behind a full slice, with a beat offered and ``out_ready`` high in every cycle. With GATE_VALID 1 only the beat shown at the edge before the window leaves. In the completer form (GATE_VALID 0, GATE_READY 1) the held beats all leave, nothing is taken and ``in_ready`` is low from the second cycle of the window. With neither gate a beat leaves in every cycle of the window
    * - ``test_port_enable_random``
-     - 3,000 cycles of random traffic in five phases, with ``port_en`` low in windows of one cycle and longer, in about a quarter of the cycles
+     - 3,000 cycles of random traffic in five phases, with ``port_en`` low in windows of one cycle and longer, in over a quarter of the cycles
 
 ``make test_unit_gated_bank`` builds the bank at the four configurations below. The wrapper ``tb_atl_gated_bank`` gives ``q`` as one flat vector.
 
