@@ -43,7 +43,7 @@ Units
 ``atl_core`` holds every unit but the completer, and the two tops (``atl_requester_top`` and ``atl_bridge_top``) put flat ports around it. The units talk through SystemVerilog interfaces with modports. The shared pieces are the package ``atl_pkg`` (widths, a named width for every header field, the header layout, enums, error codes), the RAM wrappers ``atl_ram_1r1w`` and ``atl_ram_1p``, ``atl_clock_gate``, the reset register ``atl_reset``, the FIFOs and three small building blocks:
 
 * ``atl_reg_slice`` is a register slice with a port register and an optional skid entry. Its valid can load ``port_en``, and its ready can come from a flop. The reorder buffer's R and B outputs and the completer's AR, AW, W and R stages are built from it.
-* ``atl_gated_bank`` is a flop array with one write port, clocked in groups through clock gates. A group's gate opens only in a cycle that writes one of its entries (and in reset, for a bank with a reset value). The completer's slot sources, issue epochs and slot links, the reorder buffer's append attributes and local read lengths, the timeout engine's tag information and the gated storage of the flop FIFO use it. Banks that are written by several ports in one cycle, or set and cleared bit by bit (tag state, health, ID lists, completion flags, walk flags), keep their own gates.
+* ``atl_gated_bank`` is a flop array with one write port, clocked in groups through clock gates. A group's gate opens only in a cycle that writes one of its entries (and in reset, for a bank with a reset value). The completer's slot sources, issue epochs and slot links, the reorder buffer's append attributes and local read lengths, the timeout engine's tag information and the gated storage of the flop FIFO use it. Banks that are written by several ports in one cycle, or set and cleared bit by bit (tag state, health, ID lists, drain trackers, slot and completion flags, walk flags), keep their own gates.
 * ``atl_read_stage`` is the two-entry read stage behind a RAM, shared by the RAM FIFO and the link's receive queues.
 
 Every unit is parameterized in its tag count, so the formal harness can build the tracking core at 8 tags.
