@@ -10,6 +10,7 @@ rtl/common/atl_clock_gate.sv
 rtl/timeout/atl_timeout_timebase.sv
 rtl/common/atl_rr_pick.sv
 rtl/timeout/atl_timeout.sv
+rtl/checkers/atl_reset_seen.sv
 rtl/checkers/atl_timeout_chk.sv
 rtl/checkers/atl_gated_bank_chk.sv
 dv/unit/timeout/atl_timeout_tb.sv
