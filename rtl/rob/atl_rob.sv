@@ -46,6 +46,7 @@ module atl_rob #(
   localparam int unsigned RELEASE_DELAY = 2;
   localparam int unsigned SLOT_W = $clog2(NUM_SLOTS);
   localparam int unsigned FREE_CNT_W = $clog2(NUM_SLOTS + 3);
+  localparam int unsigned LOCAL_CODE_W = 3;
 
   typedef struct packed {
     logic [ID_W-1:0]           id;
@@ -69,8 +70,6 @@ module atl_rob #(
   atl_pkg::err_code_e cpl_in_code[NUM_CPL];
   logic [NUM_CPL-1:0] cpl_in_prio;
   logic [NUM_CPL-1:0] cpl_early_valid_q;
-  logic [NUM_CPL-1:0][TOKEN_W-1:0] cpl_early_token_q;
-  atl_pkg::err_code_e cpl_early_code_q[NUM_CPL];
   logic [NUM_CPL-1:0] cpl_early_prio_q;
   logic [NUM_CPL-1:0] cpl_valid_q;
   logic [NUM_CPL-1:0][TOKEN_W-1:0] cpl_token_q;
@@ -79,6 +78,16 @@ module atl_rob #(
   logic [NUM_CPL-1:0] cpl_write;
   logic [NUM_CPL-1:0][ID_W-1:0] cpl_id;
   logic [NUM_CPL-1:0] cpl_head;
+
+  // Completion flops, narrowed to the bits each source can set
+  logic [CPL_TX_ABORT:0][TAG_W-1:0] link_early_tag_q;
+  logic [CPL_TX_ABORT:0][TAG_W-1:0] link_tag_q;
+  atl_pkg::err_code_e link_early_code_q[CPL_TX_ABORT];
+  atl_pkg::err_code_e link_code_q[CPL_TX_ABORT];
+  logic [LOCAL_W-1:0] local_early_index_q;
+  logic [LOCAL_W-1:0] local_index_q;
+  logic [LOCAL_CODE_W-1:0] local_early_code_q;
+  logic [LOCAL_CODE_W-1:0] local_code_q;
 
   // Per-token state
   logic [NUM_TOKENS-1:0] done_q;
@@ -239,20 +248,74 @@ module atl_rob #(
     end
   end
 
+  // The flops keep only what a source can set, because synthesis ties a flop
+  // without reset that only ever loads one value to its power-up value. The
+  // link sources name tags below NUM_TAGS and the TX abort lane always reports
+  // ERR_NOT_SENT. Ingress completes local tokens only, with the first four
+  // error codes, so we keep the local index and three code bits.
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_CPL; i++) begin
       if (cpl_in_valid[i]) begin
-        cpl_early_token_q[i] <= cpl_in_token[i];
-        cpl_early_code_q[i]  <= cpl_in_code[i];
-        cpl_early_prio_q[i]  <= cpl_in_prio[i];
+        cpl_early_prio_q[i] <= cpl_in_prio[i];
       end
       if (cpl_early_valid_q[i]) begin
-        cpl_token_q[i] <= cpl_early_token_q[i];
-        cpl_code_q[i]  <= cpl_early_code_q[i];
-        cpl_prio_q[i]  <= cpl_early_prio_q[i];
+        cpl_prio_q[i] <= cpl_early_prio_q[i];
       end
     end
+
+    for (int i = 0; i <= CPL_TX_ABORT; i++) begin
+      if (cpl_in_valid[i]) begin
+        link_early_tag_q[i] <= cpl_in_token[i][TAG_W-1:0];
+      end
+      if (cpl_early_valid_q[i]) begin
+        link_tag_q[i] <= link_early_tag_q[i];
+      end
+    end
+
+    for (int i = 0; i < CPL_TX_ABORT; i++) begin
+      if (cpl_in_valid[i]) begin
+        link_early_code_q[i] <= cpl_in_code[i];
+      end
+      if (cpl_early_valid_q[i]) begin
+        link_code_q[i] <= link_early_code_q[i];
+      end
+    end
+
+    if (cpl_in_valid[CPL_LOCAL]) begin
+      local_early_index_q <= cpl_in_token[CPL_LOCAL][LOCAL_W-1:0];
+      local_early_code_q  <= cpl_in_code[CPL_LOCAL][LOCAL_CODE_W-1:0];
+    end
+    if (cpl_early_valid_q[CPL_LOCAL]) begin
+      local_index_q <= local_early_index_q;
+      local_code_q  <= local_early_code_q;
+    end
   end
+
+  // Completed tokens and codes
+  always_comb begin
+    for (int i = 0; i <= CPL_TX_ABORT; i++) begin
+      cpl_token_q[i] = TOKEN_W'(link_tag_q[i]);
+    end
+    for (int i = 0; i < CPL_TX_ABORT; i++) begin
+      cpl_code_q[i] = link_code_q[i];
+    end
+    cpl_code_q[CPL_TX_ABORT] = atl_pkg::ERR_NOT_SENT;
+    cpl_token_q[CPL_LOCAL] = TOKEN_W'(NUM_TAGS) + TOKEN_W'(local_index_q);
+    cpl_code_q[CPL_LOCAL] = atl_pkg::err_code_e'(atl_pkg::ERR_W'(local_code_q));
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_cpl_bits;
+  assign unused_cpl_bits = ^{
+    cpl_in_token[CPL_MATCH][TAG_W],
+    cpl_in_token[CPL_LANE0][TAG_W],
+    cpl_in_token[CPL_LANE1][TAG_W],
+    cpl_in_token[CPL_TX_ABORT][TAG_W],
+    cpl_in_token[CPL_LOCAL][TOKEN_W-1:LOCAL_W],
+    cpl_in_code[CPL_TX_ABORT],
+    cpl_in_code[CPL_LOCAL][atl_pkg::ERR_W-1:LOCAL_CODE_W]
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int i = 0; i < NUM_CPL; i++) begin
@@ -339,10 +402,12 @@ module atl_rob #(
   // Token state in gated banks
   //
   // Codes and flags keep their own gates, as several completions write them at once.
+  // A bank of local tokens alone keeps three code bits, as only ingress completes them.
   for (genvar bank = 0; bank < NUM_TOKEN_BANKS; bank++) begin : g_token_bank
     localparam int unsigned FIRST = bank * TOKEN_BANK;
     localparam int unsigned LAST = ((bank + 1) * TOKEN_BANK < NUM_TOKENS) ?
         (bank + 1) * TOKEN_BANK : NUM_TOKENS;
+    localparam int unsigned CODE_W = (FIRST >= NUM_TAGS) ? LOCAL_CODE_W : atl_pkg::ERR_W;
 
     logic [LAST-FIRST-1:0] cpl_en;
     atl_pkg::err_code_e cpl_code[LAST-FIRST];
@@ -425,13 +490,13 @@ module atl_rob #(
       end
     end
 
-    atl_pkg::err_code_e code_bank[LAST-FIRST];
+    logic [CODE_W-1:0] code_bank[LAST-FIRST];
     logic [LAST-FIRST-1:0] prio_bank;
 
     always_ff @(posedge cpl_clk) begin
       for (int t = 0; t < LAST - FIRST; t++) begin
         if (cpl_en[t]) begin
-          code_bank[t] <= cpl_code[t];
+          code_bank[t] <= CODE_W'(cpl_code[t]);
           prio_bank[t] <= cpl_prio[t];
         end
       end
@@ -440,7 +505,7 @@ module atl_rob #(
     for (genvar t = 0; t < LAST - FIRST; t++) begin : g_token
       assign done_q[FIRST+t] = done_bank[t];
       assign at_head_q[FIRST+t] = at_head_bank[t];
-      assign code_q[FIRST+t] = code_bank[t];
+      assign code_q[FIRST+t] = atl_pkg::err_code_e'(atl_pkg::ERR_W'(code_bank[t]));
       assign prio_q[FIRST+t] = prio_bank[t];
     end
   end
