@@ -29,19 +29,44 @@ module atl_completer_drain #(
 
   localparam int unsigned GROUP_SIZE = (NUM_SLOTS < 32) ? NUM_SLOTS : 32;
 
-  logic     [   NUM_SLOTS-1:0][NODE_W-1:0] slot_src;
-  logic     [   NUM_SLOTS-1:0]             sent_mask;
-  logic     [   NUM_SLOTS-1:0]             source_match;
+  // Marker fields that the answer returns. The inbound header carries no
+  // destination, status or reserved bits, and a tracker keeping them would
+  // hold flops that synthesis ties to zero.
+  typedef struct packed {
+    logic [MARKER_W-1:0]  marker;
+    logic [CLASS_W-1:0]   tclass;
+    logic [NODE_W-1:0]    src;
+    logic [SESSION_W-1:0] session;
+    logic [GEN_W-1:0]     gen;
+    logic [HDR_TAG_W-1:0] tag;
+  } marker_fields_t;
 
-  logic     [ NUM_MARKERS-1:0]             open;
-  logic     [   NUM_SLOTS-1:0]             waits        [NUM_MARKERS];
-  atl_hdr_t                                opened_hdr   [NUM_MARKERS];
-  logic     [ NUM_MARKERS-1:0]             done;
+  logic           [   NUM_SLOTS-1:0][NODE_W-1:0] slot_src;
+  logic           [   NUM_SLOTS-1:0]             sent_mask;
+  logic           [   NUM_SLOTS-1:0]             source_match;
 
-  logic     [MARKER_IDX_W-1:0]             free_index;
-  logic                                    free_found;
-  logic     [MARKER_IDX_W-1:0]             answer_index;
-  logic                                    answer_found;
+  logic           [ NUM_MARKERS-1:0]             open;
+  logic           [   NUM_SLOTS-1:0]             waits              [NUM_MARKERS];
+  marker_fields_t                                opened             [NUM_MARKERS];
+  logic           [ NUM_MARKERS-1:0]             done;
+
+  logic           [MARKER_IDX_W-1:0]             free_index;
+  logic                                          free_found;
+  logic           [MARKER_IDX_W-1:0]             answer_index;
+  logic                                          answer_found;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                          unused_marker_bits;
+  assign unused_marker_bits = ^{
+    marker_hdr.addr,
+    marker_hdr.reserved,
+    marker_hdr.prot,
+    marker_hdr.status,
+    marker_hdr.len,
+    marker_hdr.dst,
+    marker_hdr.mtype
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Source of every slot, in gated groups of slots
   atl_gated_bank #(
@@ -113,20 +138,27 @@ module atl_completer_drain #(
     end
 
     // A response sent in the marker's own cycle is already ahead of it
-    logic     [NUM_SLOTS-1:0] waits_q;
-    atl_hdr_t                 hdr_q;
+    logic           [NUM_SLOTS-1:0] waits_q;
+    marker_fields_t                 hdr_q;
 
     always_ff @(posedge tracker_clk) begin
       if (take) begin
         waits_q <= unanswered & source_match & ~sent_mask;
-        hdr_q   <= marker_hdr;
+        hdr_q <= '{
+            marker: marker_hdr.marker,
+            tclass: marker_hdr.tclass,
+            src: marker_hdr.src,
+            session: marker_hdr.session,
+            gen: marker_hdr.gen,
+            tag: marker_hdr.tag
+        };
       end else if (open[m] && sent_valid) begin
         waits_q <= waits_q & ~sent_mask;
       end
     end
 
-    assign waits[m]      = waits_q;
-    assign opened_hdr[m] = hdr_q;
+    assign waits[m]  = waits_q;
+    assign opened[m] = hdr_q;
   end
 
   assign marker_room  = free_found;
@@ -137,12 +169,12 @@ module atl_completer_drain #(
   always_comb begin
     answer_hdr         = '0;
     answer_hdr.mtype   = MSG_DRAIN_ANSWER;
-    answer_hdr.tag     = opened_hdr[answer_index].tag;
-    answer_hdr.gen     = opened_hdr[answer_index].gen;
-    answer_hdr.session = opened_hdr[answer_index].session;
-    answer_hdr.tclass  = opened_hdr[answer_index].tclass;
-    answer_hdr.marker  = opened_hdr[answer_index].marker;
-    answer_hdr.dst     = opened_hdr[answer_index].src;
+    answer_hdr.tag     = opened[answer_index].tag;
+    answer_hdr.gen     = opened[answer_index].gen;
+    answer_hdr.session = opened[answer_index].session;
+    answer_hdr.tclass  = opened[answer_index].tclass;
+    answer_hdr.marker  = opened[answer_index].marker;
+    answer_hdr.dst     = opened[answer_index].src;
     answer_hdr.status  = RSP_OKAY;
   end
 

@@ -67,47 +67,121 @@ module atl_completer_tx #(
     logic [CLASS_W-1:0]   tclass;
     logic [SESSION_W-1:0] session;
     logic [GEN_W-1:0]     gen;
-    logic [8:0]           tag;
+    logic [HDR_TAG_W-1:0] tag;
   } ctx_t;
+
+  // Drain answer fields taken from the tracker. The others are constants of
+  // every answer, and flops without reset holding them would be tied off by
+  // synthesis.
+  typedef struct packed {
+    logic [MARKER_W-1:0]  marker;
+    logic [CLASS_W-1:0]   tclass;
+    logic [NODE_W-1:0]    dst;
+    logic [SESSION_W-1:0] session;
+    logic [GEN_W-1:0]     gen;
+    logic [HDR_TAG_W-1:0] tag;
+  } answer_fields_t;
+
+  // Header fields that a response can set. Responses leave the address, the
+  // protection and the reserved field at zero, and every response type has
+  // its top bit set, so the output queue holds the rest.
+  typedef struct packed {
+    logic [MARKER_W-1:0]   marker;
+    rsp_status_e           status;
+    logic [LEN_W-1:0]      len;
+    logic [CLASS_W-1:0]    tclass;
+    logic [NODE_W-1:0]     dst;
+    logic [NODE_W-1:0]     src;
+    logic [SESSION_W-1:0]  session;
+    logic [GEN_W-1:0]      gen;
+    logic [HDR_TAG_W-1:0]  tag;
+    logic [MSG_TYPE_W-2:0] mtype;
+  } rsp_hdr_t;
 
   typedef struct packed {
     logic              sop;
     logic              eop;
     logic [LEN_W-1:0]  beats_m1;
-    atl_hdr_t          hdr;
+    rsp_hdr_t          hdr;
     logic [DATA_W-1:0] data;
     logic [STRB_W-1:0] be;
   } beat_t;
 
-  // Stage 0 state of the message in progress
-  logic                      active;
-  source_e                   cur_source;
-  logic        [ SLOT_W-1:0] cur_slot;
-  logic        [CHUNK_W-1:0] cur_chunk;
-  logic        [  LEN_W-1:0] cur_beat;
-  logic        [  LEN_W-1:0] cur_beats_m1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rsp_hdr_t rsp_hdr_of(atl_hdr_t hdr);
+    rsp_hdr_t fields;
+    fields.marker  = hdr.marker;
+    fields.status  = hdr.status;
+    fields.len     = hdr.len;
+    fields.tclass  = hdr.tclass;
+    fields.dst     = hdr.dst;
+    fields.src     = hdr.src;
+    fields.session = hdr.session;
+    fields.gen     = hdr.gen;
+    fields.tag     = hdr.tag;
+    fields.mtype   = hdr.mtype[MSG_TYPE_W-2:0];
+    return fields;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  logic        [        3:0] request;
-  logic        [        1:0] turn;
-  logic        [        1:0] pick;
-  logic                      pick_found;
-  logic                      room;
-  logic                      issue;
-  logic                      start;
-  logic                      issue_last;
-  logic                      out_pop;
-  logic        [        1:0] out_count;
-  logic                      out_ready;
+  function automatic atl_hdr_t hdr_of(rsp_hdr_t fields);
+    atl_hdr_t hdr;
+    hdr         = '0;
+    hdr.marker  = fields.marker;
+    hdr.status  = fields.status;
+    hdr.len     = fields.len;
+    hdr.tclass  = fields.tclass;
+    hdr.dst     = fields.dst;
+    hdr.src     = fields.src;
+    hdr.session = fields.session;
+    hdr.gen     = fields.gen;
+    hdr.tag     = fields.tag;
+    hdr.mtype   = msg_type_e'({1'b1, fields.mtype});
+    return hdr;
+  endfunction
+
+  // Stage 0 state of the message in progress
+  logic                         active;
+  source_e                      cur_source;
+  logic           [ SLOT_W-1:0] cur_slot;
+  logic           [CHUNK_W-1:0] cur_chunk;
+  logic           [  LEN_W-1:0] cur_beat;
+  logic           [  LEN_W-1:0] cur_beats_m1;
+
+  logic           [        3:0] request;
+  logic           [        1:0] turn;
+  logic           [        1:0] pick;
+  logic                         pick_found;
+  logic                         room;
+  logic                         issue;
+  logic                         start;
+  logic                         issue_last;
+  logic                         out_pop;
+  logic           [        1:0] out_count;
+  logic                         out_ready;
 
   // Stage 1
-  logic                      s1_valid;
-  source_e                   s1_source;
-  logic                      s1_sop;
-  logic                      s1_eop;
-  logic        [  LEN_W-1:0] s1_beats_m1;
-  rsp_status_e               s1_status;
-  logic                      s1_data;
-  atl_hdr_t                  s1_answer;
+  logic                         s1_valid;
+  source_e                      s1_source;
+  logic                         s1_sop;
+  logic                         s1_eop;
+  logic           [  LEN_W-1:0] s1_beats_m1;
+  rsp_status_e                  s1_status;
+  logic                         s1_data;
+  answer_fields_t               s1_answer;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                         unused_answer_bits;
+  assign unused_answer_bits = ^{
+    answer_hdr.addr,
+    answer_hdr.reserved,
+    answer_hdr.prot,
+    answer_hdr.status,
+    answer_hdr.len,
+    answer_hdr.src,
+    answer_hdr.mtype
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign request = {answer_valid, timeout_valid, wr_valid, rd_valid};
 
@@ -230,35 +304,55 @@ module atl_completer_tx #(
         s1_status <= beat_status;
       end
       if (start && (source_e'(pick) == SRC_ANSWER)) begin
-        s1_answer <= answer_hdr;
+        s1_answer <= '{
+            marker: answer_hdr.marker,
+            tclass: answer_hdr.tclass,
+            dst: answer_hdr.dst,
+            session: answer_hdr.session,
+            gen: answer_hdr.gen,
+            tag: answer_hdr.tag
+        };
       end
     end
   end
 
-  ctx_t  ctx;
-  beat_t s1_beat;
-  beat_t out_beat;
+  ctx_t     ctx;
+  atl_hdr_t s1_hdr;
+  beat_t    s1_beat;
+  beat_t    out_beat;
 
   assign ctx = ctx_t'(ctx_rd_data);
+
+  always_comb begin
+    s1_hdr = '0;
+    if (s1_source == SRC_ANSWER) begin
+      s1_hdr.mtype   = MSG_DRAIN_ANSWER;
+      s1_hdr.tag     = s1_answer.tag;
+      s1_hdr.gen     = s1_answer.gen;
+      s1_hdr.session = s1_answer.session;
+      s1_hdr.tclass  = s1_answer.tclass;
+      s1_hdr.marker  = s1_answer.marker;
+      s1_hdr.dst     = s1_answer.dst;
+      s1_hdr.status  = RSP_OKAY;
+    end else begin
+      s1_hdr.mtype   = ctx.write ? MSG_WR_RSP : MSG_RD_RSP;
+      s1_hdr.tag     = ctx.tag;
+      s1_hdr.gen     = ctx.gen;
+      s1_hdr.session = ctx.session;
+      s1_hdr.tclass  = ctx.tclass;
+      s1_hdr.len     = ctx.len;
+      s1_hdr.dst     = ctx.src;
+      s1_hdr.status  = s1_status;
+    end
+    s1_hdr.src = src_node;
+  end
 
   always_comb begin
     s1_beat          = '0;
     s1_beat.sop      = s1_sop;
     s1_beat.eop      = s1_eop;
     s1_beat.beats_m1 = s1_beats_m1;
-    if (s1_source == SRC_ANSWER) begin
-      s1_beat.hdr = s1_answer;
-    end else begin
-      s1_beat.hdr.mtype   = ctx.write ? MSG_WR_RSP : MSG_RD_RSP;
-      s1_beat.hdr.tag     = ctx.tag;
-      s1_beat.hdr.gen     = ctx.gen;
-      s1_beat.hdr.session = ctx.session;
-      s1_beat.hdr.tclass  = ctx.tclass;
-      s1_beat.hdr.len     = ctx.len;
-      s1_beat.hdr.dst     = ctx.src;
-      s1_beat.hdr.status  = s1_status;
-    end
-    s1_beat.hdr.src = src_node;
+    s1_beat.hdr      = rsp_hdr_of(s1_hdr);
     if (s1_data) begin
       s1_beat.data = data_rd_data;
       s1_beat.be   = '1;
@@ -290,7 +384,7 @@ module atl_completer_tx #(
   assign cpl_data.eop      = out_beat.eop;
   assign cpl_data.vc       = 1'(VC_RSP);
   assign cpl_data.beats_m1 = out_beat.beats_m1;
-  assign cpl_data.hdr      = out_beat.hdr;
+  assign cpl_data.hdr      = hdr_of(out_beat.hdr);
   assign cpl_data.data     = out_beat.data;
   assign cpl_data.be       = out_beat.be;
 
