@@ -308,6 +308,15 @@ module atl_rob_formal #(
       assume (!cpl_valid[i] || (cpl_token[i] < TOKEN_W'(NUM_TOKENS) && cpl_ok[i]));
       assume (cpl_code[i] <= 4'(ERR_REMOTE_TIMEOUT));
     end
+    // Each source completes only the tokens and codes that it can produce
+    for (int i = 0; i < CPL_LOCAL; i++) begin
+      assume (!cpl_valid[i] || cpl_token[i] < TOKEN_W'(NUM_TAGS));
+    end
+    assume (!cpl_valid[CPL_LOCAL - 1] || cpl_code[CPL_LOCAL - 1] == 4'(ERR_NOT_SENT));
+    assume (!cpl_valid[CPL_LOCAL] ||
+            (cpl_token[CPL_LOCAL] >= TOKEN_W'(NUM_TAGS) &&
+             cpl_code[CPL_LOCAL] >= 4'(ERR_UNSUPPORTED) &&
+             cpl_code[CPL_LOCAL] <= 4'(ERR_TAGS_QUARANTINED)));
     if (beat_valid) begin
       assume (live_q[beat_tag] && !write_q[beat_tag] && !completed_q[beat_tag] &&
               !append_hit[beat_tag] && beats_q[beat_tag] <= (LEN_W + 1)'(len_q[beat_tag]));

@@ -438,6 +438,24 @@ module atl_rob_chk #(
   a_beat_rule :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en) beat_in_valid |-> beat_ok);
 
+  // Each completion source sends only the tokens and codes it can produce. The
+  // buffer keeps no more of them than that.
+  for (genvar i = 0; i < CPL_LOCAL; i++) begin : g_link_source
+    a_link_token :
+    assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+        cpl_in_valid[i] |-> cpl_in_token[i] < TOKEN_W'(NUM_TAGS));
+  end
+
+  a_abort_code :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      cpl_in_valid[CPL_LOCAL-1] |-> cpl_in_code[CPL_LOCAL-1] == 4'(atl_pkg::ERR_NOT_SENT));
+
+  a_local_source :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      cpl_in_valid[CPL_LOCAL] |-> cpl_in_token[CPL_LOCAL] >= TOKEN_W'(NUM_TAGS) &&
+      cpl_in_code[CPL_LOCAL] >= 4'(atl_pkg::ERR_UNSUPPORTED) &&
+      cpl_in_code[CPL_LOCAL] <= 4'(atl_pkg::ERR_TAGS_QUARANTINED));
+
   // Per-ID order, exactly once, and the contents of every response
   a_r_order :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en) r_accept |-> r_found && done_q[r_token])
