@@ -331,9 +331,9 @@ module atl_ort_formal #(
         in_fifo |= decode(1'b1, ram_word[TAG_W'(rd_ptr+TAG_W'(slot))]);
       end
     end
-    in_fifo |= decode(u_ort.u_free.u_fifo.rd_pending, u_ort.u_free.u_fifo.ram_rd_data);
-    in_fifo |= decode(u_ort.u_free.u_fifo.stage_valid[0], u_ort.u_free.u_fifo.stage_data[0]);
-    in_fifo |= decode(u_ort.u_free.u_fifo.stage_valid[1], u_ort.u_free.u_fifo.stage_data[1]);
+    in_fifo |= decode(u_ort.u_free.u_fifo.u_stage.rd_pending, u_ort.u_free.u_fifo.ram_rd_data);
+    in_fifo |= decode(u_ort.u_free.u_fifo.u_stage.stage_valid[0], u_ort.u_free.u_fifo.u_stage.stage_data[0]);
+    in_fifo |= decode(u_ort.u_free.u_fifo.u_stage.stage_valid[1], u_ort.u_free.u_fifo.u_stage.stage_data[1]);
     in_fifo |= decode(u_ort.u_free.head_valid, u_ort.u_free.head_tag);
     for (int tag = 0; tag < NUM_TAGS; tag++) begin
       in_counter[tag] = (TAG_W + 1)'(tag) >= u_ort.u_free.init_count_q;
@@ -405,15 +405,15 @@ module atl_ort_formal #(
       assert (u_ort.u_free.init_active == (u_ort.u_free.init_count_q != (TAG_W + 1)'(NUM_TAGS)));
       l_ram_count :
       assert (ram_count <= FIFO_CNT_W'(NUM_TAGS) && wr_ptr == TAG_W'(rd_ptr + TAG_W'(ram_count)));
-      l_stage : assert (u_ort.u_free.u_fifo.stage_valid[0] || !u_ort.u_free.u_fifo.stage_valid[1]);
+      l_stage : assert (u_ort.u_free.u_fifo.u_stage.stage_valid[0] || !u_ort.u_free.u_fifo.u_stage.stage_valid[1]);
       l_stage_room :
       assert ($countones(
-          u_ort.u_free.u_fifo.stage_valid
-      ) + 32'(u_ort.u_free.u_fifo.rd_pending) <= 2);
+          u_ort.u_free.u_fifo.u_stage.stage_valid
+      ) + 32'(u_ort.u_free.u_fifo.u_stage.rd_pending) <= 2);
       l_free_parts :
       assert (32'(NUM_TAGS) - 32'(u_ort.u_free.init_count_q) + 32'(ram_count) + $countones(
-          u_ort.u_free.u_fifo.stage_valid
-      ) + 32'(u_ort.u_free.u_fifo.rd_pending) + 32'(u_ort.u_free.head_valid) + $countones(
+          u_ort.u_free.u_fifo.u_stage.stage_valid
+      ) + 32'(u_ort.u_free.u_fifo.u_stage.rd_pending) + 32'(u_ort.u_free.head_valid) + $countones(
           u_ort.u_free.pending_q
       ) == $countones(
           listed_q

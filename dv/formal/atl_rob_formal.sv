@@ -491,7 +491,7 @@ module atl_rob_formal #(
     gate_en[1] = u_rob.g_token_bank[0].u_cpl_cg.en;
     gate_en[2] = u_rob.g_token_bank[0].u_state_cg.en;
     gate_en[3] = u_rob.u_local_len_bank.g_group[0].u_gate.en;
-    gate_en[4] = u_rob.u_rd.u_out.g_gated.u_mem_cg.en;
+    gate_en[4] = u_rob.u_rd.u_out.g_gated.u_bank.g_group[0].u_gate.en;
     for (int t = 0; t < NUM_TOKENS; t++) begin
       gate_state[0][t*(ID_W+2+LEN_W)+:ID_W+2+LEN_W] = u_rob.attr_q[t];
       gate_state[1][t*5+:5] = {u_rob.g_token_bank[0].code_bank[t], u_rob.g_token_bank[0].prio_bank[t]};
@@ -501,7 +501,7 @@ module atl_rob_formal #(
       gate_state[3][l*8+:8] = u_rob.local_len_q[l];
     end
     for (int e = 0; e < 3; e++) begin
-      gate_state[4][e*32+:32] = 32'(u_rob.u_rd.u_out.mem[e]);
+      gate_state[4][e*32+:32] = 32'(u_rob.u_rd.u_out.g_gated.bank_q[e]);
     end
     gate_en[11] = u_rob.u_rd.u_r_slice.g_port_gated.u_port_cg.en;
     gate_state[11] = GATE_BITS'(u_rob.u_rd.u_r_slice.port_q);
