@@ -61,15 +61,44 @@ module atl_completer_slots #(
   // decoders and the timer and drain writes start from a flop rather than from
   // a search over every slot. The search skips the held slot, and only an
   // allocation makes a slot busy, so its pick is still free in the next cycle.
-  logic        [   SLOT_W-1:0] next_slot;
-  logic                        next_found;
+  //
+  // The search runs in two levels, the first open slot of every group of
+  // SEARCH_SIZE slots and then the first group that has one. Written as one
+  // loop over all slots, synthesis builds a priority chain through every slot,
+  // which misses the clock at 256 slots.
+  localparam int unsigned SEARCH_SIZE = (NUM_SLOTS < 16) ? NUM_SLOTS : 16;
+  localparam int unsigned NUM_SEARCH = NUM_SLOTS / SEARCH_SIZE;
+  localparam int unsigned SEARCH_W = (SEARCH_SIZE > 1) ? $clog2(SEARCH_SIZE) : 1;
+
+  logic [ NUM_SLOTS-1:0]               open;
+  logic [NUM_SEARCH-1:0]               search_found;
+  logic [NUM_SEARCH-1:0][SEARCH_W-1:0] search_first;
+  logic [    SLOT_W-1:0]               next_slot;
+  logic                                next_found;
 
   always_comb begin
+    for (int s = 0; s < NUM_SLOTS; s++) begin
+      open[s] = !busy[s] && !(free_found && (free_slot == SLOT_W'(s)));
+    end
+  end
+
+  always_comb begin
+    for (int g = 0; g < NUM_SEARCH; g++) begin
+      search_found[g] = 1'b0;
+      search_first[g] = '0;
+      for (int i = SEARCH_SIZE - 1; i >= 0; i--) begin
+        if (open[g*SEARCH_SIZE+i]) begin
+          search_found[g] = 1'b1;
+          search_first[g] = SEARCH_W'(i);
+        end
+      end
+    end
+
     next_slot  = '0;
     next_found = 1'b0;
-    for (int s = NUM_SLOTS - 1; s >= 0; s--) begin
-      if (!busy[s] && !(free_found && (free_slot == SLOT_W'(s)))) begin
-        next_slot  = SLOT_W'(s);
+    for (int g = NUM_SEARCH - 1; g >= 0; g--) begin
+      if (search_found[g]) begin
+        next_slot  = SLOT_W'(g * SEARCH_SIZE) | SLOT_W'(search_first[g]);
         next_found = 1'b1;
       end
     end
