@@ -60,3 +60,13 @@ Weaknesses
      - ``make idle_target`` measures both builds with seeds 1 and 2. Besides the timebase and epoch counters it excludes seven named nets that hold no state: the R and B ready inputs of the reorder buffer and of its two output slices, which follow the testbench, and the timer's combinational entry age.
    * - Link credit floor
      - A write starts only when VC 0 holds one credit more than its beats, so the link layer must advertise at least 6 VC 0 credits.
+   * - Matcher ready at the edge where its reset copy rises
+     - A fault that drops the reset term from the matcher's ``rx.ready`` shows only in the one cycle where the matcher's reset copy rises. The bound checker catches it on the default simulator, but not in the Verilator runs of ``make coverage``, and the table's unit testbench releases its reset at a falling edge, so it never reaches that cycle.
+   * - Table formal checker in the idle runs
+     - The idle-toggle runs bind only the checkers named after a unit of the build, so ``atl_ort_formal_chk`` is not bound there. It is bound in every other top-level run.
+   * - Known failures by test name
+     - The test runner matches a listed failing test by its name alone. A unit test built at several parameter sets (the register slice at six, the gated bank at four) has the same test names in every build, so listing one failing build would hide failures of that test in the others.
+   * - Clock gates of the register slice
+     - The slice's unit test checks its ports only. That the ``GATE_CLOCK`` setting really puts its data registers behind a gate is seen in the reorder buffer's gate proof and in ``make idle_target``, not in the unit test.
+   * - Constant priority flops of the reorder buffer
+     - The priority flag registered for each completion input, and the priority bank of the local tokens, only ever load one value. Synthesis keeps them as registers, so they do not disturb the equivalence check, but they cost a few dozen flops.
