@@ -63,7 +63,7 @@ Weaknesses
    * - Matcher ready at the edge where its reset copy rises
      - A fault that drops the reset term from the matcher's ``rx.ready`` shows only in the one cycle where the matcher's reset copy rises. The bound checker catches it on the default simulator, but not in the Verilator runs of ``make coverage``, and the table's unit testbench releases its reset at a falling edge, so it never reaches that cycle.
    * - Table formal checker in the idle runs
-     - The idle-toggle runs bind only the checkers named after a unit of the build, so ``atl_ort_formal_chk`` is not bound there. It is bound in every other top-level run.
+     - The idle-toggle runs bind only the checkers named after a unit of the build, so ``atl_ort_formal_chk`` is not bound there.
    * - Known failures by test name
      - The test runner matches a listed failing test by its name alone. A unit test built at several parameter sets (the register slice at six, the gated bank at four) has the same test names in every build, so listing one failing build would hide failures of that test in the others.
    * - Clock gates of the register slice
