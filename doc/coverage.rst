@@ -114,10 +114,10 @@ These are the lines and branches that no test reached, with the stimulus that wo
 
    * - Code
      - Stimulus that reaches it
-   * - ``atl_fifo_ram`` and ``atl_link_rxq``, refill of the second output stage
+   * - ``atl_read_stage`` (the read stage of ``atl_fifo_ram`` and ``atl_link_rxq``), refill of the second output stage
      - Fill the FIFO, hold ready low until both output stages hold data, then pop one entry in the cycle a RAM read returns.
-   * - ``atl_fifo``, the hold arm of the storage write
-     - A cycle in which the gated storage clock runs without a push. The gate enable is the push itself, so the arm may be unreachable.
+   * - ``atl_link_tx``, the response arm of the data lane's VC in the requester build
+     - None. The requester build sends only requests on the data lane, so the arm cannot be reached there, and the bridge build has its own copy of the line.
    * - ``atl_health``, ``drain_limit`` when ``drain_timeout_ticks`` is 0
      - Start a drain with the drain timeout set to 0.
    * - ``atl_health``, a drain slot waiting in ``DRAIN_WALK_REQ`` or ``DRAIN_RELEASED`` while another slot is served
