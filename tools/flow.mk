@@ -50,13 +50,13 @@ endef
 # Full-size synthesis at the slow corner
 include $(ROOT)/syn/asap7.mk
 
-# $(call synth,TOP,FILELIST,OUTDIR); the summary notes of the run are kept in
-# OUTDIR/summary.txt beside the reports
+# $(call synth,TOP,FILELIST,OUTDIR,UNITS) keeps the modules named in UNITS; the
+# summary notes of the run are kept in OUTDIR/summary.txt beside the reports
 define synth
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "no ASAP7 platform at '$(ASAP7_DIR)': set FLOW_HOME"; exit 1; }
 	@mkdir -p $(3); rm -f $(3)/run.json
 	$(GATESYN) --run-record $(3)/run.json $(ROOT)/tools/synth.tcl $(1) $(2) $(ROOT)/syn/atl.sdc $(3) $(JOBS) \
-	  $(ASAP7_SS_LIBS) -- $(ATL_MACRO_LIBS) > $(3)/synth.log 2>&1 || { tail -20 $(3)/synth.log; exit 1; }
+	  $(subst $(space),$(comma),$(strip $(4))) $(ASAP7_SS_LIBS) -- $(ATL_MACRO_LIBS) > $(3)/synth.log 2>&1 || { tail -20 $(3)/synth.log; exit 1; }
 	@grep -h 'FLOW-040\|FLOW-042\|FLOW-046' $(3)/synth.log | tee $(3)/summary.txt
 	@cat $(3)/results.rpt $(3)/worst_ends.rpt >> $(3)/summary.txt
 	@cat $(3)/results.rpt

@@ -1,8 +1,9 @@
 # gatesyn script: one build at full size, macros mapped, slow corner
-#   gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS LIB.. -- MACRO_LIB..
+#   gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS UNITS LIB.. -- MACRO_LIB..
 
-lassign $argv top file_list sdc_file out_dir threads
-set rest [lrange $argv 5 end]
+lassign $argv top file_list sdc_file out_dir threads units
+set units [split $units ,]
+set rest [lrange $argv 6 end]
 set split [lsearch -exact $rest --]
 set cell_libs [lrange $rest 0 [expr {$split - 1}]]
 set macro_libs [lrange $rest [expr {$split + 1}] end]
@@ -34,6 +35,11 @@ foreach lib $macro_libs {
 }
 
 read_rtl -top $top -define ATL_SYNTH_MACROS -ignore_assertions {*}[read_file_list $file_list]
+
+# Units stay modules with the ports of the RTL, so each can be laid out and
+# proved alone. Every other module, the core wrapper and the reset included,
+# is flattened into its parent.
+set_keep_hierarchy -in_place {*}$units
 
 # Registers keep the polarity of the RTL, so equivalence checks can pair them
 set_design_rules -same_polarity
