@@ -20,6 +20,11 @@ CHECKERS_requester := -f rtl/atl_checkers.f
 CHECKERS_bridge := -f rtl/atl_checkers.f -f rtl/atl_checkers_bridge.f
 LINT_WAIVERS := rtl/lint.vlt
 
+# Units kept as modules in the synthesized netlist, each laid out and proved
+# alone; the top module holds the reset register and nothing else
+UNITS_requester := atl_ingress atl_ort atl_timeout atl_health atl_rsp_match atl_rob atl_link atl_regs
+UNITS_bridge := $(UNITS_requester) atl_completer
+
 # Simulator, synthesis and layout commands
 include $(ROOT)/tools/flow.mk
 
@@ -50,8 +55,13 @@ $(addprefix elab_,$(BUILDS)): elab_%:
 .PHONY: synth $(addprefix synth_,$(BUILDS))
 synth: $(addprefix synth_,$(BUILDS))
 
+# Each unit module is also written alone to units/<unit>.v, and the check fails
+# on logic outside the top and the units
 $(addprefix synth_,$(BUILDS)): synth_%:
-	$(call synth,$(TOP_$*),$(FLIST_$*),$(BUILD)/synth/$*)
+	$(call synth,$(TOP_$*),$(FLIST_$*),$(BUILD)/synth/$*,$(UNITS_$*))
+	$(PYTHON) syn/netlist_units.py $(BUILD)/synth/$*/$(TOP_$*).v --top $(TOP_$*) \
+	  --units $(subst $(space),$(comma),$(UNITS_$*)) --out $(BUILD)/synth/$* \
+	  $(addprefix --lib ,$(ASAP7_SS_LIBS)) $(addprefix --macro-lib ,$(ATL_MACRO_LIBS))
 
 # Layout of each build from its synthesized netlist, outside CI, then the
 # routed netlist checked against the RTL and simulated. The routed netlist of
@@ -105,6 +115,7 @@ COCOTB_ENV = PYGPI_PYTHON_BIN="$(shell cocotb-config --python-bin)" \
 
 empty :=
 space := $(empty) $(empty)
+comma := ,
 cocotb_results = $(BUILD)/cocotb/$(1)/results.xml
 cocotb_pythonpath = $(subst $(space),:,$(abspath $(1))):$(ROOT)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
 
