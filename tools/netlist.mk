@@ -1,32 +1,40 @@
-# Netlist sign-off: eqcheck against the RTL, and the netlist on Poppy
+# Netlist sign-off: eqcheck against the RTL unit by unit, and the netlist on Poppy
 
-EQCHECK_BUDGET_S ?= 3600
-EQCHECK_THREADS ?= $(JOBS)
+EQUIV_BUDGET_S ?= 3600
+EQUIV_THREADS ?= 4
 EQCHECK_MODE ?= reset
 EQCHECK_REGISTERS ?= free
 EQCHECK_RESET_CYCLES ?= 4
 
-# $(call equivalence,BUILD,TOP,NETLIST) proves NETLIST equal to the reference
-# and stages that tools/synth.tcl wrote for BUILD. eqcheck refuses inputs in
-# its own folder and paths through links, so the job runs in the real folder
-# with its inputs one level down. Only exit 0 passes.
+# $(call unit_reference,UNIT,FILELIST,OUTDIR,PARAMETERS) is the command that writes
+# the reference of one unit, read from the build's sources with the defines of
+# synthesis and the parameters that the build gives the unit. Macros stay boxes.
+unit_reference = $(GATESYN) ref --top $(1) $(addprefix --lib ,$(ASAP7_SS_LIBS) $(ATL_MACRO_LIBS)) \
+  -D ATL_SYNTH_MACROS --ignore-assertions $(addprefix -G ,$(4)) --findings $(3)/$(1).findings \
+  -o $(3)/$(1).v -f $(2) > $(3)/$(1).log 2>&1 || { tail -20 $(3)/$(1).log; exit 1; };
+
+# $(call unit_equivalence,UNIT,NETLIST,REFDIR,WORKDIR) proves the unit module
+# NETLIST equal to REFDIR/UNIT.v. eqcheck refuses inputs in its own folder
+# and paths through links, so the job runs in the real folder with its inputs
+# one level down. Only exit 0 passes; on a pass the hashes of both inputs are
+# kept in WORKDIR/passed.
 #
 # Both designs are held in reset (rst_n low) for EQCHECK_RESET_CYCLES ticks
 # before they are compared, so a pass covers the states reachable from reset
-# and says nothing of other power-up states.
-define equivalence
-	@test -f "$(3)" || { echo "no netlist '$(3)': run make synth or set NETLIST_$(1)"; exit 1; }
-	@test -f $(BUILD)/synth/$(1)/ref.v -a -d $(BUILD)/synth/$(1)/stages || \
-	  { echo "no reference or stages in $(BUILD)/synth/$(1): run make synth_$(1)"; exit 1; }
-	@rm -rf $(BUILD)/eqcheck/$(1); mkdir -p $(BUILD)/eqcheck/$(1)/in
-	cp "$(3)" $(BUILD)/eqcheck/$(1)/in/net.v
-	cp $(BUILD)/synth/$(1)/ref.v $(BUILD)/synth/$(1)/ref.v.boxes $(BUILD)/eqcheck/$(1)/in/
-	cp -r $(BUILD)/synth/$(1)/stages $(BUILD)/eqcheck/$(1)/in/stages
+# and says nothing of other power-up states. The inner stages of synthesis are
+# written for the whole build and do not name the nets of a unit alone, so the
+# unit jobs run without hints.
+define unit_equivalence
+	@test -f "$(2)" || { echo "no netlist '$(2)' of $(1)"; exit 1; }
+	@test -f $(3)/$(1).v || { echo "no reference of $(1) in $(3): run make synth"; exit 1; }
+	@rm -rf $(4); mkdir -p $(4)/in
+	@cp "$(2)" $(4)/in/net.v
+	@cp $(3)/$(1).v $(4)/in/ref.v; cp $(3)/$(1).v.boxes $(4)/in/ref.v.boxes
 	@{ echo "input_paths:"; \
 	  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
 	  echo "  - ['in/net.v', 'in/ref.v.boxes']"; \
-	  echo "verilog_design1_top: '$(2)'"; \
-	  echo "verilog_design2_top: '$(2)'"; \
+	  echo "verilog_design1_top: '$(1)'"; \
+	  echo "verilog_design2_top: '$(1)'"; \
 	  echo "liberty_files: [$(subst $(space),$(comma)$(space),$(foreach lib,$(ASAP7_SS_LIBS) $(ATL_MACRO_LIBS),'$(lib)'))]"; \
 	  echo "mode: $(EQCHECK_MODE)"; \
 	  echo "registers: $(EQCHECK_REGISTERS)"; \
@@ -35,15 +43,17 @@ define equivalence
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
-	  echo "hints: ['in/stages']"; \
-	  echo "threads: $(EQCHECK_THREADS)"; \
-	  echo "budget_wall_s: $(EQCHECK_BUDGET_S)"; \
+	  echo "threads: $(EQUIV_THREADS)"; \
+	  echo "budget_wall_s: $(EQUIV_BUDGET_S)"; \
 	  echo "report_json: 'report.json'"; \
 	  echo "log_file: 'eqcheck.log'"; \
-	} > $(BUILD)/eqcheck/$(1)/job.yaml
-	cd $$(realpath $(BUILD)/eqcheck/$(1)) && \
-	  { /usr/bin/time -f 'wall %e s, peak %M kB' $(EQCHECK) --config job.yaml > run.out 2>&1; status=$$?; \
-	    tail -15 run.out; echo "eqcheck exit $$status"; exit $$status; }
+	} > $(4)/job.yaml
+	@echo "equivalence of $(1): $(2)"
+	@cd $$(realpath $(4)) && \
+	  { /usr/bin/time -o time.txt -f '%e %M' $(EQCHECK) --config job.yaml > run.out 2>&1; status=$$?; \
+	    grep -E 'Verdict|differ|diagnosis|undecided' run.out | cut -c1-400; \
+	    echo "$(1) exit $$status, $$(awk '{printf "%.0f s, %.1f GB", $$1, $$2 / 1048576}' time.txt)" | tee result.txt; \
+	    if [ $$status -eq 0 ]; then sha256sum in/net.v in/ref.v > passed; fi; exit $$status; }
 endef
 
 comma := ,
