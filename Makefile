@@ -54,6 +54,8 @@ $(addprefix elab_,$(BUILDS)): elab_%:
 # Full-size synthesis and timing of each build
 .PHONY: synth $(addprefix synth_,$(BUILDS))
 synth: $(addprefix synth_,$(BUILDS))
+	@echo "units of the two builds, netlist against netlist:"
+	@$(PYTHON) syn/netlist_units.py --compare $(BUILD)/synth/requester/units $(BUILD)/synth/bridge/units
 
 # Each unit module is also written alone to units/<unit>.v, and the check fails
 # on logic outside the top and the units
@@ -62,6 +64,7 @@ $(addprefix synth_,$(BUILDS)): synth_%:
 	$(PYTHON) syn/netlist_units.py $(BUILD)/synth/$*/$(TOP_$*).v --top $(TOP_$*) \
 	  --units $(subst $(space),$(comma),$(UNITS_$*)) --out $(BUILD)/synth/$* \
 	  $(addprefix --lib ,$(ASAP7_SS_LIBS)) $(addprefix --macro-lib ,$(ATL_MACRO_LIBS))
+	@mkdir -p $(BUILD)/synth/$*/reference; $(foreach unit,$(UNITS_$*),$(call unit_reference,$(unit),$(FLIST_$*),$(BUILD)/synth/$*/reference,$(PARAMS_$*_$(unit))))
 
 # Layout of each build from its synthesized netlist, outside CI, then the
 # routed netlist checked against the RTL and simulated. The routed netlist of
@@ -80,18 +83,57 @@ $(addprefix pnr_,$(BUILDS)): pnr_%: synth_%
 	$(MAKE) --no-print-directory equiv_$* NETLIST_$*=$(PNR_NETLIST_$*)
 	$(MAKE) --no-print-directory gls_$* NETLIST_$*=$(PNR_NETLIST_$*)
 
-# Netlist sign-off of each build: equivalence with the RTL, then the netlist
-# simulated from X through reset and traffic. Both take the netlist of make
-# synth unless NETLIST_<build> names another, such as the routed one.
+# Netlist sign-off of each build: equivalence with the RTL, unit by unit, then
+# the netlist simulated from X through reset and traffic. NETLIST_<build> is
+# the whole netlist of make synth unless set to another, such as a routed one.
+# For the equivalence check it may instead be a path with % in place of the
+# unit, one netlist a unit (build/pnr/<build>/%/%.v for the unit layouts).
 NETLIST_requester ?= $(BUILD)/synth/requester/$(TOP_requester).v
 NETLIST_bridge ?= $(BUILD)/synth/bridge/$(TOP_bridge).v
+
+# Parameters that a build gives a unit, for the unit's reference
+PARAMS_requester_atl_link := HAS_COMPLETER=0
+PARAMS_bridge_atl_link := HAS_COMPLETER=1
 
 .PHONY: equiv gls $(addprefix equiv_,$(BUILDS)) $(addprefix gls_,$(BUILDS))
 equiv: $(addprefix equiv_,$(BUILDS))
 gls: $(addprefix gls_,$(BUILDS))
 
+# A whole netlist is first split into its units. Every unit is checked even
+# after a failure, and the build passes only if each one passed. A unit of the
+# bridge build whose netlist and reference are those of a unit that passed in
+# the requester build is not checked twice.
+unit_netlist = $(if $(findstring %,$(NETLIST_$(1))),$(subst %,$(2),$(NETLIST_$(1))),$(BUILD)/eqcheck/$(1)/netlist/units/$(2).v)
+
 $(addprefix equiv_,$(BUILDS)): equiv_%:
-	$(call equivalence,$*,$(TOP_$*),$(NETLIST_$*))
+	@rm -rf $(BUILD)/eqcheck/$*; mkdir -p $(BUILD)/eqcheck/$*
+	$(if $(findstring %,$(NETLIST_$*)),,$(PYTHON) syn/netlist_units.py $(NETLIST_$*) --top $(TOP_$*) \
+	  --units $(subst $(space),$(comma),$(UNITS_$*)) --out $(BUILD)/eqcheck/$*/netlist \
+	  $(addprefix --lib ,$(ASAP7_SS_LIBS)) $(addprefix --macro-lib ,$(ATL_MACRO_LIBS)))
+	@$(MAKE) --no-print-directory -k $(addprefix equiv_$*_,$(UNITS_$*)) || true
+	@echo "equivalence of the $* build, unit by unit:"; failed=0; \
+	  for unit in $(UNITS_$*); do \
+	    result=$(BUILD)/eqcheck/$*/$$unit/result.txt; \
+	    if [ -f $$result ]; then cat $$result; else echo "$$unit not run"; fi; \
+	    grep -q ' exit 0,\| as in ' $$result 2>/dev/null || failed=1; \
+	  done; exit $$failed
+
+define equiv_unit_rule
+.PHONY: equiv_$(1)_$(2)
+equiv_$(1)_$(2):
+	@if [ "$(1)" = bridge ] && [ -f $(BUILD)/eqcheck/requester/$(2)/passed ] && \
+	  cmp -s $(call unit_netlist,$(1),$(2)) $(BUILD)/eqcheck/requester/$(2)/in/net.v && \
+	  cmp -s $(BUILD)/synth/$(1)/reference/$(2).v $(BUILD)/eqcheck/requester/$(2)/in/ref.v && \
+	  (cd $(BUILD)/eqcheck/requester/$(2) && sha256sum --quiet -c passed); then \
+	  mkdir -p $(BUILD)/eqcheck/$(1)/$(2); \
+	  echo "$(2) as in the requester build, proved there" | tee $(BUILD)/eqcheck/$(1)/$(2)/result.txt; \
+	else $(MAKE) --no-print-directory equiv_run_$(1)_$(2); fi
+
+.PHONY: equiv_run_$(1)_$(2)
+equiv_run_$(1)_$(2):
+	$$(call unit_equivalence,$(2),$(call unit_netlist,$(1),$(2)),$(BUILD)/synth/$(1)/reference,$(BUILD)/eqcheck/$(1)/$(2))
+endef
+$(foreach build,$(BUILDS),$(foreach unit,$(UNITS_$(build)),$(eval $(call equiv_unit_rule,$(build),$(unit)))))
 
 $(addprefix gls_,$(BUILDS)): gls_%:
 	$(call netlist_sim,gls_$*,$(TOP_$*),$(NETLIST_$*))

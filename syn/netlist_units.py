@@ -154,15 +154,40 @@ def unit_module(unit, modules):
     return names
 
 
+def module_text(path):
+    """The module of a unit file without the line that names its generator."""
+    text = path.read_text()
+    return text[text.index("module "):]
+
+
+def compare(first, second):
+    """Units of two builds whose written modules are the same, line for line."""
+    names = sorted(path.stem for path in Path(first).glob("*.v"))
+    for name in names:
+        other = Path(second) / f"{name}.v"
+        if not other.exists():
+            print(f"{name:<15} only in {first}")
+        elif module_text(Path(first) / f"{name}.v") == module_text(other):
+            print(f"{name:<15} identical")
+        else:
+            print(f"{name:<15} differs")
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("netlist")
-    parser.add_argument("--top", required=True)
-    parser.add_argument("--units", required=True, help="unit modules, separated by commas")
+    parser.add_argument("netlist", nargs="?")
+    parser.add_argument("--compare", nargs=2, metavar="UNITS", help="two folders of unit netlists")
+    parser.add_argument("--top")
+    parser.add_argument("--units", help="unit modules, separated by commas")
     parser.add_argument("--lib", action="append", default=[], help="Liberty file of standard cells")
     parser.add_argument("--macro-lib", action="append", default=[], help="Liberty file of a macro")
     parser.add_argument("--out", help="folder for the unit netlists, the table and the port list")
     args = parser.parse_args()
+    if args.compare:
+        compare(*args.compare)
+        return
+    if not (args.netlist and args.top and args.units):
+        parser.error("a netlist, --top and --units are needed")
 
     units = [unit for unit in args.units.split(",") if unit]
     kinds, areas = read_liberty(args.lib)
