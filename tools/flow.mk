@@ -65,6 +65,15 @@ define synth
 	@echo "no path from an input port to an output port in $(1)"
 endef
 
+# $(call unit_timing,UNITS,UNITDIR,OUTDIR,SDC) times each unit netlist of UNITDIR
+# alone under the port budgets of SDC, several at once
+define unit_timing
+	@mkdir -p $(3)
+	@printf '%s\n' $(1) | xargs -P $(JOBS) -I UNIT sh -c '$(GATESYN) $(ROOT)/tools/unit_timing.tcl UNIT \
+	  $(2)/UNIT.v $(4) $(3) $(ASAP7_SS_LIBS) $(ATL_MACRO_LIBS) > $(3)/UNIT.log 2>&1 || \
+	  { echo "timing of UNIT failed"; tail -5 $(3)/UNIT.log; exit 255; }'
+endef
+
 # Options that start MODULE from random values for the random-start runs
 random_init_poppy = --two-state=random:$(SEED) --two-state-module $(1)
 

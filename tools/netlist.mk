@@ -52,7 +52,7 @@ define unit_equivalence
 	@cd $$(realpath $(4)) && \
 	  { /usr/bin/time -o time.txt -f '%e %M' $(EQCHECK) --config job.yaml > run.out 2>&1; status=$$?; \
 	    grep -E 'Verdict|differ|diagnosis|undecided' run.out | cut -c1-400; \
-	    echo "$(1) exit $$status, $$(awk '{printf "%.0f s, %.1f GB", $$1, $$2 / 1048576}' time.txt)" | tee result.txt; \
+	    echo "$(1) exit $$status, $$(tail -1 time.txt | awk '{printf "%.0f s, %.1f GB", $$1, $$2 / 1048576}')" | tee result.txt; \
 	    if [ $$status -eq 0 ]; then sha256sum in/net.v in/ref.v > passed; fi; exit $$status; }
 endef
 

@@ -1,0 +1,56 @@
+# gatesyn script: one unit netlist timed alone at the slow corner
+#   gatesyn tools/unit_timing.tcl UNIT NETLIST SDC OUTDIR LIB..
+#
+# SDC sets the unit's port delays from the variable unit_name. Beside the
+# reports under those delays, every port is also timed with zero port delays,
+# which gives the unit's own share of each path through the port.
+
+lassign $argv unit_name netlist sdc_file out_dir
+set libs [lrange $argv 4 end]
+
+file mkdir $out_dir
+foreach lib $libs {
+  read_liberty $lib
+}
+read_verilog $netlist
+link_design -as_written $unit_name
+
+# Own share of each port: time from the launching clock edge to an output,
+# and from an input to the capturing register with its setup
+set period 3000
+create_clock -name clk -period $period [get_ports clk]
+set_input_delay 0 -clock clk [all_inputs -no_clocks]
+set_output_delay 0 -clock clk [all_outputs]
+set channel [open $out_dir/$unit_name.ports.tsv w]
+puts $channel "port\tdirection\tdelay"
+foreach port [get_ports *] {
+  set slack [get_property $port slack_max]
+  if {$slack > 1e20} {
+    set delay untimed
+  } else {
+    set delay [format %.1f [expr {$period - $slack}]]
+  }
+  puts $channel "[get_full_name $port]\t[get_property $port direction]\t$delay"
+}
+close $channel
+
+# Paths from an input straight to an output, the worst to each output from
+# each input bus
+set channel [open $out_dir/$unit_name.through.rpt w]
+close $channel
+set buses [dict create]
+foreach port [all_inputs -no_clocks] {
+  dict lappend buses [regsub {\[[0-9]+\]$} [get_full_name $port] {}] $port
+}
+dict for {bus ports} $buses {
+  report_checks -from $ports -to [all_outputs] -path_count 10000 -format end >> $out_dir/$unit_name.through.rpt
+}
+
+# The budgets
+set port_clock clk
+set clock_period $period
+read_sdc $sdc_file
+report_wns -max > $out_dir/$unit_name.budget.rpt
+report_tns -max >> $out_dir/$unit_name.budget.rpt
+report_checks -path_count 20 -format end >> $out_dir/$unit_name.budget.rpt
+report_checks -path_count 3 > $out_dir/$unit_name.budget_paths.rpt
