@@ -62,8 +62,15 @@ synth: $(addprefix synth_,$(BUILDS))
 $(addprefix synth_,$(BUILDS)): synth_%:
 	$(call synth,$(TOP_$*),$(FLIST_$*),$(BUILD)/synth/$*,$(UNITS_$*))
 	$(PYTHON) syn/netlist_units.py $(BUILD)/synth/$*/$(TOP_$*).v --top $(TOP_$*) \
-	  --units $(subst $(space),$(comma),$(UNITS_$*)) --out $(BUILD)/synth/$* \
+	  --units $(subst $(space),$(comma),$(UNITS_$*)) --out $(BUILD)/synth/$* --block-ports syn/unit_budgets.sdc \
 	  $(addprefix --lib ,$(ASAP7_SS_LIBS)) $(addprefix --macro-lib ,$(ATL_MACRO_LIBS))
+	$(call unit_timing,$(UNITS_$*),$(BUILD)/synth/$*/units,$(BUILD)/synth/$*/timing,$(ROOT)/syn/unit_budgets.sdc)
+	$(PYTHON) syn/unit_budgets.py $(BUILD)/synth/$*/unit_nets.tsv $(BUILD)/synth/$*/timing \
+	  --tsv $(BUILD)/synth/$*/crossings.tsv > $(BUILD)/synth/$*/crossings.txt
+	@echo "units timed alone under the budgets of syn/unit_budgets.sdc (worst and total slack, ps):"
+	@for unit in $(UNITS_$*); do \
+	  echo "$$unit $$(awk '/^wns/ {w = $$2} /^tns/ {t = $$2} END {print w, t}' $(BUILD)/synth/$*/timing/$$unit.budget.rpt)"; \
+	done | tee $(BUILD)/synth/$*/budgets.txt
 	@mkdir -p $(BUILD)/synth/$*/reference; $(foreach unit,$(UNITS_$*),$(call unit_reference,$(unit),$(FLIST_$*),$(BUILD)/synth/$*/reference,$(PARAMS_$*_$(unit))))
 
 # Layout of each build from its synthesized netlist, outside CI, then the

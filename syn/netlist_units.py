@@ -2,6 +2,7 @@
 """Split a hierarchical gate netlist into its unit modules and count their cells."""
 
 import argparse
+import fnmatch
 import gzip
 import re
 import sys
@@ -41,6 +42,8 @@ def read_liberty(paths):
                     kinds[cell] = "latch"
                 elif stripped.startswith("clock_gating_integrated_cell"):
                     kinds[cell] = "clock_gate"
+                elif re.match(r"function\s*:\s*\"[01]\"", stripped) and kinds[cell] == "logic":
+                    kinds[cell] = "tie"
                 elif re.match(r"area\s*:", stripped) and cell not in areas:
                     areas[cell] = float(stripped.split(":")[1].strip(" ;"))
     return kinds, areas
@@ -74,6 +77,15 @@ def expand(expression, widths):
     low = int(match.group(3)) if match.group(3) is not None else high
     step = -1 if high >= low else 1
     return [f"{name}[{i}]" for i in range(high, low + step, step)]
+
+
+def port_bits(name, widths):
+    """Bits of a port, most significant first."""
+    if name not in widths:
+        return [name]
+    msb, lsb = widths[name]
+    step = -1 if msb >= lsb else 1
+    return [f"{name}[{i}]" for i in range(msb, lsb + step, step)]
 
 
 def split_terms(text):
@@ -148,6 +160,21 @@ def read_netlist(path, top):
     return modules
 
 
+def read_block_ports(path):
+    """The patterns of block ports by unit, from the set block_ports list of the budget constraints."""
+    text = Path(path).read_text()
+    match = re.search(r"^set block_ports \{\n(.*?)^\}", text, re.S | re.M)
+    if not match:
+        sys.exit(f"{path}: no block_ports list")
+    patterns = {}
+    for line in match.group(1).splitlines():
+        line = line.split("#")[0].strip()
+        if line:
+            unit, rest = line.split(None, 1)
+            patterns[unit] = rest.strip("{} ").split()
+    return patterns
+
+
 def unit_module(unit, modules):
     """The module of a unit: its own name, or a variant of it that synthesis named."""
     names = [name for name in modules if name == unit or re.match(re.escape(unit) + r"(__|\$)", name)]
@@ -182,6 +209,7 @@ def main():
     parser.add_argument("--lib", action="append", default=[], help="Liberty file of standard cells")
     parser.add_argument("--macro-lib", action="append", default=[], help="Liberty file of a macro")
     parser.add_argument("--out", help="folder for the unit netlists, the table and the port list")
+    parser.add_argument("--block-ports", metavar="SDC", help="constraints whose block_ports list must fit the netlist")
     args = parser.parse_args()
     if args.compare:
         compare(*args.compare)
@@ -271,10 +299,12 @@ def main():
     unit_pins = []
     for cell, instance, pins in top.instances:
         if cell not in modules:
+            # Tie cells in the top give constant inputs to a unit
+            source = "constant" if kinds.get(cell) == "tie" else "top"
             for pin, expression in pins.items():
                 for bit in expand(expression, top.widths):
                     if bit is not None:
-                        net_pins.setdefault(bit, set()).add(("top", instance, "any"))
+                        net_pins.setdefault(bit, set()).add((source, instance, "any"))
             continue
         module = modules[cell]
         for pin, expression in pins.items():
@@ -283,27 +313,37 @@ def main():
                 continue
             bits = expand(expression, top.widths)
             unit_pins.append((owner.get(cell, cell), pin, module.ports[pin], bits))
-            for bit in bits:
+            names = port_bits(pin, module.widths)
+            if len(names) != len(bits):
+                errors.append(f"{instance}: pin {pin} has {len(bits)} bits for a port of {len(names)}")
+                continue
+            for bit, name in zip(bits, names):
                 if bit is not None:
-                    net_pins.setdefault(bit, set()).add((owner.get(cell, cell), pin, module.ports[pin][0]))
+                    net_pins.setdefault(bit, set()).add((owner.get(cell, cell), name, module.ports[pin][0]))
     port_lines = []
+    block_patterns = read_block_ports(args.block_ports) if args.block_ports else None
     for unit, pin, (direction, width), bits in unit_pins:
         peers = set()
         for bit in bits:
             if bit is None:
                 peers.add("constant")
-            elif bit in top_ports:
+                continue
+            # An input names its driver, an output its readers
+            facing = "output" if direction == "input" else "input"
+            others = {peer for peer in net_pins.get(bit, ())
+                      if peer[0] != unit and peer[2] in (facing, "any")}
+            if bit in top_ports:
                 peers.add("block")
-            else:
-                # An input names its driver, an output its readers
-                facing = "output" if direction == "input" else "input"
-                others = {peer for peer in net_pins.get(bit, ())
-                          if peer[0] != unit and peer[2] in (facing, "any")}
-                if not others:
-                    peers.add("open")
-                for other_unit, _, _ in others:
-                    peers.add(other_unit)
+            elif not others:
+                peers.add("open")
+            for other_unit, _, _ in others:
+                peers.add(other_unit)
         port_lines.append(f"{unit}\t{pin}\t{direction}\t{width}\t{','.join(sorted(peers))}")
+        if block_patterns is not None:
+            named = any(fnmatch.fnmatchcase(pin, pattern) for pattern in block_patterns.get(unit, []))
+            if pin != "clk" and named != ("block" in peers) and peers != {"constant"}:
+                errors.append(f"{unit} port {pin} is {'' if named else 'not '}named a block port, "
+                              f"but it meets {', '.join(sorted(peers))}")
 
     if args.out:
         out = Path(args.out)
@@ -318,6 +358,15 @@ def main():
             (out / "units" / f"{unit}.v").write_text(
                 header + "".join(content[module.first_line:module.last_line + 1]))
         (out / "units.txt").write_text(table + "\n")
+        net_lines = []
+        for bit, pins in sorted(net_pins.items()):
+            drivers = sorted(f"{u}/{n}" for u, n, d in pins if d == "output")
+            readers = sorted(f"{u}/{n}" for u, n, d in pins if d == "input")
+            drivers.extend(sorted({u for u, _, _ in pins if u in ("top", "constant")}))
+            if bit in top_ports:
+                (readers if top.ports[bit.split("[")[0]][0] == "output" else drivers).append("block")
+            net_lines.append(f"{bit}\t{' '.join(drivers)}\t{' '.join(readers)}")
+        (out / "unit_nets.tsv").write_text("net\tdrivers\treaders\n" + "\n".join(net_lines) + "\n")
         (out / "unit_ports.tsv").write_text("unit\tport\tdirection\twidth\tpeers\n" + "\n".join(port_lines) + "\n")
 
     for error in errors:
