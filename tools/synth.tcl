@@ -41,8 +41,12 @@ read_rtl -top $top -define ATL_SYNTH_MACROS -ignore_assertions {*}[read_file_lis
 # is flattened into its parent.
 set_keep_hierarchy -in_place {*}$units
 
-# Registers keep the polarity of the RTL, so equivalence checks can pair them
-set_design_rules -same_polarity
+# Registers keep the polarity of the RTL, so equivalence checks can pair them.
+# Registers without a reset also keep their power-up value: otherwise a stage
+# register that can only ever load 0 (s3.addr[63] of the ingress pipeline) is
+# tied to 0, and a unit proof from reset sees it differ from the RTL, whose
+# register may power up as 1, at a macro's write data pin.
+set_design_rules -same_polarity -keep_power_up 4
 
 read_sdc $sdc_file
 
