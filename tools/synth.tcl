@@ -50,15 +50,9 @@ set_design_rules -same_polarity -keep_power_up 4
 
 read_sdc $sdc_file
 
-# Inner stages guide the equivalence check and leave the netlist as it is
-file delete -force $out_dir/stages
-synthesize -effort medium -stages $out_dir/stages
+synthesize -effort medium
 
 write_netlist $out_dir/$top.v
-
-# Reference for the equivalence check, read with the same defines, macros
-# kept as boxes
-write_reference -findings $out_dir/ref.findings $out_dir/ref.v
 
 # Reports
 report_results > $out_dir/results.rpt

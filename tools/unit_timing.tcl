@@ -21,16 +21,37 @@ set period 3000
 create_clock -name clk -period $period [get_ports clk]
 set_input_delay 0 -clock clk [all_inputs -no_clocks]
 set_output_delay 0 -clock clk [all_outputs]
-set channel [open $out_dir/$unit_name.ports.tsv w]
-puts $channel "port\tdirection\tdelay"
-foreach port [get_ports *] {
-  set slack [get_property $port slack_max]
-  if {$slack > 1e20} {
-    set delay untimed
-  } else {
-    set delay [format %.1f [expr {$period - $slack}]]
+proc port_delays {period} {
+  set delays [dict create]
+  foreach port [get_ports *] {
+    set slack [get_property $port slack_max]
+    if {$slack > 1e20} {
+      dict set delays [get_full_name $port] untimed
+    } else {
+      dict set delays [get_full_name $port] [format %.1f [expr {$period - $slack}]]
+    }
   }
-  puts $channel "[get_full_name $port]\t[get_property $port direction]\t$delay"
+  return $delays
+}
+set delays [port_delays $period]
+
+# The same without the paths straight through the unit, which a delay of
+# minus one period at the ports pushes out of the way
+set_input_delay [expr {-$period}] -clock clk [all_inputs -no_clocks]
+set_output_delay [expr {-$period}] -clock clk [all_outputs]
+set own_delays [port_delays $period]
+set_input_delay 0 -clock clk [all_inputs -no_clocks]
+set_output_delay 0 -clock clk [all_outputs]
+
+set channel [open $out_dir/$unit_name.ports.tsv w]
+puts $channel "port\tdirection\tdelay\town"
+foreach port [get_ports *] {
+  set name [get_full_name $port]
+  set own [dict get $own_delays $name]
+  if {$own ne "untimed"} {
+    set own [format %.1f [expr {max(0.0, $own + $period)}]]
+  }
+  puts $channel "$name\t[get_property $port direction]\t[dict get $delays $name]\t$own"
 }
 close $channel
 
