@@ -15,10 +15,24 @@ foreach lib $libs {
 read_verilog $netlist
 link_design -as_written $unit_name
 
-# Own share of each port: time from the launching clock edge to an output,
-# and from an input to the capturing register with its setup
+# Synthesis leaves the trees of nets with many readers to the layout, which
+# builds them anew. Unbuffered they would count as nanoseconds, so such nets
+# count as ideal here; the layout times their trees.
 set period 3000
 create_clock -name clk -period $period [get_ports clk]
+set wide_nets {}
+foreach net [get_nets *] {
+  if {[get_property $net fanout] > 64} {
+    lappend wide_nets $net
+  }
+}
+if {[llength $wide_nets] > 0} {
+  set_ideal_network $wide_nets
+}
+puts "[llength $wide_nets] nets of more than 64 readers taken as ideal"
+
+# Own share of each port: time from the launching clock edge to an output,
+# and from an input to the capturing register with its setup
 set_input_delay 0 -clock clk [all_inputs -no_clocks]
 set_output_delay 0 -clock clk [all_outputs]
 proc port_delays {period} {
