@@ -13,6 +13,10 @@ unit_reference = $(GATESYN) ref --top $(1) $(addprefix --lib ,$(ASAP7_SS_LIBS) $
   -D ATL_SYNTH_MACROS --ignore-assertions $(addprefix -G ,$(4)) --findings $(3)/$(1).findings \
   -o $(3)/$(1).v -f $(2) > $(3)/$(1).log 2>&1 || { tail -20 $(3)/$(1).log; exit 1; };
 
+# Cells of the layout without pins (taps, fillers, decaps), which the Liberty
+# files lack; a routed netlist that holds them has them dropped by the job
+PHYSICAL_CELLS = $(sort $(shell sed -n 's/^module \([A-Za-z0-9_]*\);.*/\1/p' $(ASAP7_DIR)/verilog/stdcell/empty.v))
+
 # $(call unit_equivalence,UNIT,NETLIST,REFDIR,WORKDIR) proves the unit module
 # NETLIST equal to REFDIR/UNIT.v. eqcheck refuses inputs in its own folder
 # and paths through links, so the job runs in the real folder with its inputs
@@ -43,6 +47,8 @@ define unit_equivalence
 	  echo "golden_x: free"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
+	  if grep -q -w -E '$(subst $(space),|,$(PHYSICAL_CELLS))' $(4)/in/net.v; then \
+	    echo "ignored_cells: [$(subst $(space),$(comma)$(space),$(PHYSICAL_CELLS))]"; fi; \
 	  echo "threads: $(EQUIV_THREADS)"; \
 	  echo "budget_wall_s: $(EQUIV_BUDGET_S)"; \
 	  echo "report_json: 'report.json'"; \
