@@ -7,6 +7,8 @@ import sys
 from pathlib import Path
 
 PERIOD = 3000.0
+BLOCK_BUDGET = 0.4 * PERIOD
+TOP_BUDGET = 0.2 * PERIOD
 
 
 def base(port):
@@ -14,18 +16,21 @@ def base(port):
 
 
 def read_ports(timing, unit):
+    """Per port: the unit's share of the worst path through it with the other
+    ports at 0, and its share on paths from or to its own registers alone."""
     path = Path(timing) / f"{unit}.ports.tsv"
     if not path.exists():
         sys.exit(f"no port timing of {unit}: {path}")
-    delays = {}
+    ports = {}
     for line in path.read_text().splitlines()[1:]:
-        port, direction, delay = line.split("\t")
-        delays[port] = None if delay == "untimed" else float(delay)
-    return delays
+        port, direction, delay, own = line.split("\t")
+        ports[port] = (direction, None if delay == "untimed" else float(delay),
+                       None if own == "untimed" else float(own))
+    return ports
 
 
 def read_through(timing, unit):
-    """Paths from an input straight to an output: (input, output) -> delay."""
+    """Paths from an input straight to an output: input -> [(output, delay)]."""
     through = {}
     path = Path(timing) / f"{unit}.through.rpt"
     if not path.exists():
@@ -33,45 +38,168 @@ def read_through(timing, unit):
     for line in path.read_text().splitlines():
         match = re.match(r"Endpoint (\S+), slack (\S+), from (\S+)", line)
         if match:
-            delay = PERIOD - float(match.group(2))
-            key = (match.group(3), match.group(1))
-            through[key] = max(delay, through.get(key, 0.0))
+            through.setdefault(match.group(3), []).append((match.group(1), PERIOD - float(match.group(2))))
     return through
 
 
-def split(driver, receiver, driver_parts=1, receiver_parts=1):
-    """The driver's share in percent: half, or else the one that leaves each unit
-    on the path the same margin, in steps of 5% where they fit. A side that
-    passes the path through a unit from the one before or after it has two
-    parts."""
-    if driver_parts == receiver_parts == 1 and driver <= PERIOD / 2 and receiver <= PERIOD / 2:
+def split(arrival, required, units_before, units_after):
+    """The driver's share in percent: half where both sides fit in it, else the
+    one that leaves every unit on the worst path the same margin, in steps of 5%
+    where they fit."""
+    if units_before == units_after == 1 and arrival <= PERIOD / 2 and required <= PERIOD / 2:
         return 50
-    if driver + receiver > PERIOD:
+    if arrival + required > PERIOD:
         return None
-    margin = (PERIOD - driver - receiver) / (driver_parts + receiver_parts)
-    middle = 100 * (driver + driver_parts * margin) / PERIOD
+    margin = (PERIOD - arrival - required) / max(1, units_before + units_after)
+    middle = 100 * (arrival + units_before * margin) / PERIOD
     for share in sorted(range(5, 100, 5), key=lambda share: abs(share - middle)):
-        if driver <= share * PERIOD / 100 and receiver <= (100 - share) * PERIOD / 100:
+        if arrival <= share * PERIOD / 100 and required <= (100 - share) * PERIOD / 100:
             return share
     return round(middle)
 
 
+class Paths:
+    """Latest arrival at each unit output and latest need behind each unit input,
+    over the paths that run through units, with the number of units they pass."""
+
+    def __init__(self, ports, through, drivers, readers):
+        self.ports = ports
+        self.through = through
+        self.into = {}
+        for unit, sources in through.items():
+            for source, sinks in sources.items():
+                for sink, delay in sinks:
+                    self.into.setdefault((unit, sink), []).append((source, delay))
+        self.drivers = drivers
+        self.readers = readers
+        self.arrivals = {}
+        self.needs = {}
+
+    def arrival(self, unit, output):
+        key = (unit, output)
+        if key in self.arrivals:
+            return self.arrivals[key]
+        self.arrivals[key] = (0.0, 1)
+        own = self.ports[unit].get(output, (None, None, None))[2] or 0.0
+        best = (own, 1)
+        for source, delay in self.into.get(key, []):
+            time, count = self.input_arrival(unit, source)
+            if time + delay > best[0]:
+                best = (time + delay, count + 1)
+        self.arrivals[key] = best
+        return best
+
+    def input_arrival(self, unit, port):
+        best = (0.0, 0)
+        for driver in self.drivers.get((unit, port), []):
+            if driver == "block":
+                candidate = (BLOCK_BUDGET, 0)
+            elif driver == "top":
+                candidate = (TOP_BUDGET, 0)
+            elif driver == "constant":
+                candidate = (0.0, 0)
+            else:
+                candidate = self.arrival(*driver)
+            best = max(best, candidate)
+        return best
+
+    def need(self, unit, port):
+        key = (unit, port)
+        if key in self.needs:
+            return self.needs[key]
+        self.needs[key] = (0.0, 1)
+        own = self.ports[unit].get(port, (None, None, None))[2] or 0.0
+        best = (own, 1)
+        for sink, delay in self.through.get(unit, {}).get(port, []):
+            time, count = self.output_need(unit, sink)
+            if time + delay > best[0]:
+                best = (time + delay, count + 1)
+        self.needs[key] = best
+        return best
+
+    def output_need(self, unit, port):
+        best = (0.0, 0)
+        for reader in self.readers.get((unit, port), []):
+            candidate = (BLOCK_BUDGET, 0) if reader == "block" else self.need(*reader)
+            best = max(best, candidate)
+        return best
+
+
+def step_down(delay):
+    return 5 * int(100 * delay / PERIOD / 5)
+
+
 def merge(paths):
-    """Splits that fit the crossings of every build, as rows of the budget table."""
+    """Splits that fit the crossings of every build, as rows of the budget table.
+    The splits of single crossings are then mended where a path through a unit
+    would get less than its delay between the input and the output delay of
+    that unit."""
     groups = {}
+    through = {}
     for path in paths:
+        through_path = Path(path).with_name("through.tsv")
+        for line in through_path.read_text().splitlines()[1:]:
+            unit, source, sink, delay = line.split("\t")
+            through[(unit, source, sink)] = max(through.get((unit, source, sink), 0.0), float(delay))
         for line in Path(path).read_text().splitlines()[1:]:
-            driver, driver_port, receiver, receiver_port, out_delay, in_delay, driver_parts, receiver_parts = \
-                line.split("\t")
+            driver, driver_port, receiver, receiver_port, arrival, need, before, after = line.split("\t")
             key = (driver, driver_port, receiver, receiver_port)
             old = groups.get(key, (0.0, 0.0, 1, 1))
-            groups[key] = (max(old[0], float(out_delay)), max(old[1], float(in_delay)),
-                           max(old[2], int(driver_parts)), max(old[3], int(receiver_parts)))
-    for key, (out_delay, in_delay, driver_parts, receiver_parts) in sorted(groups.items()):
-        share = split(out_delay, in_delay, driver_parts, receiver_parts)
+            groups[key] = (max(old[0], float(arrival)), max(old[1], float(need)),
+                           max(old[2], int(before)), max(old[3], int(after)))
+    shares = {key: split(*value) for key, value in groups.items()}
+
+    # Input delay of each unit input and output delay of each unit output, in
+    # percent; ports without a crossing are those of the block or the top
+    def input_share(unit, port):
+        found = [shares[key] for key in shares if key[2] == unit and key[3] == port and shares[key]]
+        if found:
+            return max(found), True
+        return (20 if port in ("rst_n", "port_en") else 40), False
+
+    def output_share(unit, port):
+        found = [100 - shares[key] for key in shares if key[0] == unit and key[1] == port and shares[key]]
+        if found:
+            return max(found), True
+        return 40, False
+
+    for _ in range(20):
+        changed = False
+        for (unit, source, sink), delay in sorted(through.items()):
+            need = 100 * delay / PERIOD
+            in_share, in_free = input_share(unit, source)
+            out_share, out_free = output_share(unit, sink)
+            if in_share + need + out_share <= 100:
+                continue
+            # Take the excess from the input side where its driver allows, then
+            # from the output side
+            if in_free:
+                for key in shares:
+                    if key[2] == unit and key[3] == source and shares[key]:
+                        room = step_down(PERIOD - delay - out_share * PERIOD / 100)
+                        if groups[key][0] <= room * PERIOD / 100 and room < shares[key]:
+                            shares[key] = room
+                            changed = True
+            in_share, _ = input_share(unit, source)
+            if in_share + need + out_share > 100 and out_free:
+                for key in shares:
+                    if key[0] == unit and key[1] == sink and shares[key]:
+                        share = 100 - step_down(PERIOD - delay - in_share * PERIOD / 100)
+                        if groups[key][1] <= (100 - share) * PERIOD / 100 and share > shares[key]:
+                            shares[key] = share
+                            changed = True
+        if not changed:
+            break
+
+    for key, (arrival, need, before, after) in sorted(groups.items()):
+        share = shares[key]
         if share == 50:
             continue
-        print(f"  {{{key[0]:<13} {key[1]:<22} {key[2]:<13} {key[3]:<22} {share if share else 'misses':>2}}}")
+        if before > 1 or after > 1:
+            reason = "through"
+        else:
+            reason = "receiver" if share and share < 50 else "driver"
+        print(f"  {{{key[0]:<13} {key[1]:<22} {key[2]:<13} {key[3]:<22} {share if share else 'misses':>2} {reason}}}")
 
 
 def main():
@@ -88,95 +216,89 @@ def main():
     if not (args.nets and args.timing):
         parser.error("the nets of a build and the folder of its port timing are needed")
 
-    lines = Path(args.nets).read_text().splitlines()[1:]
-    units = set()
-    crossings = []
-    for line in lines:
-        net, drivers, readers = (line.split("\t") + ["", ""])[:3]
-        drivers = [d for d in drivers.split() if "/" in d]
-        readers = [r for r in readers.split() if "/" in r]
-        for driver in drivers:
-            for reader in readers:
-                crossings.append((driver.split("/", 1), reader.split("/", 1)))
-                units.update([driver.split("/")[0], reader.split("/")[0]])
-    delays = {unit: read_ports(args.timing, unit) for unit in units}
-    through = {unit: read_through(args.timing, unit) for unit in units}
-
-    # A share that a path through the unit sets also carries the share of the
-    # unit before it (for an output) or after it (for an input)
-    feeders = {}
+    drivers = {}
     readers = {}
-    for (driver_unit, driver_port), (reader_unit, reader_port) in crossings:
-        feeders.setdefault((reader_unit, reader_port), []).append(delays[driver_unit].get(driver_port) or 0.0)
-        readers.setdefault((driver_unit, driver_port), []).append(delays[reader_unit].get(reader_port) or 0.0)
-    chain_out = {}
-    chain_in = {}
-    for unit in through:
-        for (source, sink), delay in through[unit].items():
-            before = max(feeders.get((unit, source), [0.0]))
-            after = max(readers.get((unit, sink), [0.0]))
-            if before + delay > chain_out.get((unit, sink), 0.0):
-                chain_out[(unit, sink)] = before + delay
-            if delay + after > chain_in.get((unit, source), 0.0):
-                chain_in[(unit, source)] = delay + after
+    crossings = []
+    units = set()
+    for line in Path(args.nets).read_text().splitlines()[1:]:
+        net, net_drivers, net_readers = (line.split("\t") + ["", ""])[:3]
+        sources = [tuple(d.split("/", 1)) if "/" in d else d for d in net_drivers.split()]
+        sinks = [tuple(r.split("/", 1)) if "/" in r else r for r in net_readers.split()]
+        for sink in sinks:
+            if isinstance(sink, tuple):
+                drivers.setdefault(sink, []).extend(sources)
+                units.add(sink[0])
+        for source in sources:
+            if isinstance(source, tuple):
+                readers.setdefault(source, []).extend(sinks)
+                units.add(source[0])
+        for source in sources:
+            for sink in sinks:
+                if isinstance(source, tuple) and isinstance(sink, tuple):
+                    crossings.append((source, sink))
+    ports = {unit: read_ports(args.timing, unit) for unit in units}
+    through = {unit: read_through(args.timing, unit) for unit in units}
+    paths = Paths(ports, through, drivers, readers)
 
-    # Crossings by interface: driver port to receiver port
     groups = {}
-    for (driver_unit, driver_port), (reader_unit, reader_port) in crossings:
-        key = (driver_unit, base(driver_port), reader_unit, base(reader_port))
-        out_delay = delays[driver_unit].get(driver_port)
-        in_delay = delays[reader_unit].get(reader_port)
-        group = groups.setdefault(key, {"bits": 0, "driver": 0.0, "receiver": 0.0, "sum": 0.0, "untimed": 0,
-                                        "driver_parts": 1, "receiver_parts": 1})
-        if out_delay is not None and chain_out.get((driver_unit, driver_port), 0.0) > out_delay - 1:
-            out_delay = chain_out[(driver_unit, driver_port)]
-            group["driver_parts"] = 2
-        if in_delay is not None and chain_in.get((reader_unit, reader_port), 0.0) > in_delay - 1:
-            in_delay = chain_in[(reader_unit, reader_port)]
-            group["receiver_parts"] = 2
+    for source, sink in crossings:
+        arrival, before = paths.arrival(*source)
+        need, after = paths.need(*sink)
+        key = (source[0], base(source[1]), sink[0], base(sink[1]))
+        group = groups.setdefault(key, {"bits": 0, "arrival": 0.0, "need": 0.0, "sum": 0.0,
+                                        "before": 1, "after": 1})
         group["bits"] += 1
-        if out_delay is None or in_delay is None:
-            group["untimed"] += 1
-        group["driver"] = max(group["driver"], out_delay or 0.0)
-        group["receiver"] = max(group["receiver"], in_delay or 0.0)
-        group["sum"] = max(group["sum"], (out_delay or 0.0) + (in_delay or 0.0))
+        group["arrival"] = max(group["arrival"], arrival)
+        group["need"] = max(group["need"], need)
+        if arrival + need >= group["sum"]:
+            group["sum"] = arrival + need
+            group["before"], group["after"] = before, after
 
-    print(f"{'driver':<36} {'receiver':<36} {'bits':>5} {'out ps':>7} {'in ps':>7} {'sum ps':>7}  split  path")
+    print(f"{'driver':<36} {'receiver':<36} {'bits':>5} {'out ps':>7} {'in ps':>7} {'sum ps':>7} "
+          f"{'units':>5}  split")
     uneven = 0
     for key in sorted(groups):
         group = groups[key]
-        share = split(group["driver"], group["receiver"], group["driver_parts"], group["receiver_parts"])
+        share = split(group["arrival"], group["need"], group["before"], group["after"])
+        uneven += share != 50
         if share == 50 and not args.all:
             continue
-        uneven += share != 50
         verdict = "misses" if share is None else f"{share}/{100 - share}"
         print(f"{key[0] + '/' + key[1]:<36} {key[2] + '/' + key[3]:<36} {group['bits']:>5} "
-              f"{group['driver']:>7.0f} {group['receiver']:>7.0f} {group['sum']:>7.0f}  {verdict:<6} "
-              f"{'through ' if group['driver_parts'] > 1 else ''}{key[0]}, "
-              f"{key[2]}{' and through' if group['receiver_parts'] > 1 else ''}")
+              f"{group['arrival']:>7.0f} {group['need']:>7.0f} {group['sum']:>7.0f} "
+              f"{group['before'] + group['after']:>5}  {verdict}")
     print(f"{len(groups)} interfaces, {uneven} do not fit half and half")
+    print("out: latest arrival at the driver's port from a register, through any units on the way;")
+    print("in: latest need behind the receiver's port to a register; units: units that the worst path crosses")
+
     if args.tsv:
-        rows = ["driver\tdriver_port\treceiver\treceiver_port\tout\tin\tdriver_parts\treceiver_parts"]
+        rows = ["driver\tdriver_port\treceiver\treceiver_port\tarrival\tneed\tbefore\tafter"]
         for key, group in sorted(groups.items()):
-            rows.append("\t".join(key) + f"\t{group['driver']:.1f}\t{group['receiver']:.1f}"
-                        f"\t{group['driver_parts']}\t{group['receiver_parts']}")
+            rows.append("\t".join(key) + f"\t{group['arrival']:.1f}\t{group['need']:.1f}"
+                        f"\t{group['before']}\t{group['after']}")
         Path(args.tsv).write_text("\n".join(rows) + "\n")
 
-    # Paths through a unit, with the shares of the units before and after it
+    # Paths through a unit
+    if args.tsv:
+        rows = ["unit\tfrom\tto\tdelay"]
+        for unit, sources in sorted(through.items()):
+            pairs = {}
+            for source, sinks in sources.items():
+                for sink, delay in sinks:
+                    key = (base(source), base(sink))
+                    pairs[key] = max(pairs.get(key, 0.0), delay)
+            rows.extend(f"{unit}\t{a}\t{b}\t{d:.1f}" for (a, b), d in sorted(pairs.items()))
+        Path(args.tsv).with_name("through.tsv").write_text("\n".join(rows) + "\n")
     print()
-    print(f"{'unit':<14} {'from':<26} {'to':<26} {'through':>7} {'before':>7} {'after':>7} {'total':>7}")
+    print(f"{'unit':<14} {'from':<26} {'to':<26} {'through ps':>10}")
     worst = {}
-    for unit in sorted(through):
-        for (source, sink), delay in through[unit].items():
-            before = max(feeders.get((unit, source), [0.0]))
-            after = max(readers.get((unit, sink), [0.0]))
-            key = (unit, base(source), base(sink))
-            total = before + delay + after
-            if key not in worst or total > worst[key][3]:
-                worst[key] = (delay, before, after, total)
-    for key in sorted(worst, key=lambda k: -worst[k][3]):
-        delay, before, after, total = worst[key]
-        print(f"{key[0]:<14} {key[1]:<26} {key[2]:<26} {delay:>7.0f} {before:>7.0f} {after:>7.0f} {total:>7.0f}")
+    for unit, sources in through.items():
+        for source, sinks in sources.items():
+            for sink, delay in sinks:
+                key = (unit, base(source), base(sink))
+                worst[key] = max(worst.get(key, 0.0), delay)
+    for key in sorted(worst, key=lambda k: -worst[k]):
+        print(f"{key[0]:<14} {key[1]:<26} {key[2]:<26} {worst[key]:>10.0f}")
 
 
 if __name__ == "__main__":
