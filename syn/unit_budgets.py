@@ -163,6 +163,7 @@ def merge(paths):
             return max(found), True
         return 40, False
 
+    mended = set()
     for _ in range(20):
         changed = False
         for (unit, source, sink), delay in sorted(through.items()):
@@ -179,6 +180,7 @@ def merge(paths):
                         room = step_down(PERIOD - delay - out_share * PERIOD / 100)
                         if groups[key][0] <= room * PERIOD / 100 and room < shares[key]:
                             shares[key] = room
+                            mended.add(key)
                             changed = True
             in_share, _ = input_share(unit, source)
             if in_share + need + out_share > 100 and out_free:
@@ -187,6 +189,7 @@ def merge(paths):
                         share = 100 - step_down(PERIOD - delay - in_share * PERIOD / 100)
                         if groups[key][1] <= (100 - share) * PERIOD / 100 and share > shares[key]:
                             shares[key] = share
+                            mended.add(key)
                             changed = True
         if not changed:
             break
@@ -195,7 +198,7 @@ def merge(paths):
         share = shares[key]
         if share == 50:
             continue
-        if before > 1 or after > 1:
+        if before > 1 or after > 1 or key in mended:
             reason = "through"
         else:
             reason = "receiver" if share and share < 50 else "driver"

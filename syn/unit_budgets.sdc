@@ -65,13 +65,13 @@ set uneven_splits {
   {atl_ingress   tx.req_abort           atl_ort       tx.req_abort           45 through}
   {atl_ingress   tx.req_send            atl_ort       tx.req_send            45 through}
   {atl_ingress   tx.req_tag             atl_ort       tx.req_tag             15 receiver}
-  {atl_ingress   tx.req_valid           atl_ort       tx.req_valid           45 receiver}
+  {atl_ingress   tx.req_valid           atl_ort       tx.req_valid           45 through}
   {atl_ingress   tx_data.beats_m1       atl_link      req_data.beats_m1      15 through}
   {atl_ingress   tx_data.valid          atl_link      req_data.valid         65 through}
   {atl_ingress   tx_hdr.valid           atl_link      req_hdr.valid          75 through}
   {atl_link      cpl_data.ready         atl_completer cpl_data.ready         70 through}
   {atl_link      inb.hdr                atl_completer inb.hdr                15 receiver}
-  {atl_link      inb.sop                atl_completer inb.sop                45 receiver}
+  {atl_link      inb.sop                atl_completer inb.sop                45 through}
   {atl_link      pwr.lp_block           atl_completer pwr.lp_block           25 receiver}
   {atl_link      pwr.lp_block           atl_ingress   pwr.lp_block           20 through}
   {atl_link      req_data.ready         atl_ingress   tx_data.ready          30 through}
@@ -106,7 +106,7 @@ set uneven_splits {
   {atl_ort       tx.grant               atl_ingress   tx.grant               60 through}
   {atl_regs      cfg                    atl_completer cfg                    15 receiver}
   {atl_regs      cfg                    atl_ingress   cfg                    10 receiver}
-  {atl_regs      cfg                    atl_ort       cfg                    45 receiver}
+  {atl_regs      cfg                    atl_ort       cfg                    45 through}
   {atl_regs      hcmd.cmd_dest          atl_health    hcmd.cmd_dest          15 receiver}
   {atl_regs      hcmd.rd_dest           atl_health    hcmd.rd_dest           20 through}
   {atl_rob       alloc.local_valid      atl_ingress   rob.local_valid        30 through}
@@ -114,8 +114,8 @@ set uneven_splits {
   {atl_rob       ret.tag                atl_ort       ret.tag                25 receiver}
   {atl_rsp_match rsp.ctx_rd_tag         atl_ort       rsp.ctx_rd_tag         60 through}
   {atl_rsp_match rsp.evt_fits           atl_ort       rsp.evt_fits           45 through}
-  {atl_rsp_match rsp.evt_gen            atl_ort       rsp.evt_gen            45 receiver}
-  {atl_rsp_match rsp.evt_session        atl_ort       rsp.evt_session        45 receiver}
+  {atl_rsp_match rsp.evt_gen            atl_ort       rsp.evt_gen            45 through}
+  {atl_rsp_match rsp.evt_session        atl_ort       rsp.evt_session        45 through}
   {atl_rsp_match rsp.evt_src_match      atl_ort       rsp.evt_src_match      40 through}
   {atl_rsp_match rsp.evt_tag            atl_ort       rsp.evt_tag            15 receiver}
   {atl_timeout   abort_rd.dest          atl_ort       abort_read.dest        35 through}
