@@ -22,9 +22,12 @@ rtl/if/atl_walk_if.sv
 rtl/common/atl_clock_gate.sv
 rtl/common/atl_reset.sv
 rtl/common/atl_fifo.sv
+rtl/common/atl_read_stage.sv
 rtl/common/atl_fifo_ram.sv
 rtl/common/atl_ram_1p.sv
 rtl/common/atl_ram_1r1w.sv
+rtl/common/atl_gated_bank.sv
+rtl/common/atl_reg_slice.sv
 rtl/ingress/atl_ingress.sv
 rtl/ingress/atl_ingress_check.sv
 rtl/ingress/atl_ingress_pipe.sv

@@ -308,6 +308,15 @@ module atl_rob_formal #(
       assume (!cpl_valid[i] || (cpl_token[i] < TOKEN_W'(NUM_TOKENS) && cpl_ok[i]));
       assume (cpl_code[i] <= 4'(ERR_REMOTE_TIMEOUT));
     end
+    // Each source completes only the tokens and codes that it can produce
+    for (int i = 0; i < CPL_LOCAL; i++) begin
+      assume (!cpl_valid[i] || cpl_token[i] < TOKEN_W'(NUM_TAGS));
+    end
+    assume (!cpl_valid[CPL_LOCAL - 1] || cpl_code[CPL_LOCAL - 1] == 4'(ERR_NOT_SENT));
+    assume (!cpl_valid[CPL_LOCAL] ||
+            (cpl_token[CPL_LOCAL] >= TOKEN_W'(NUM_TAGS) &&
+             cpl_code[CPL_LOCAL] >= 4'(ERR_UNSUPPORTED) &&
+             cpl_code[CPL_LOCAL] <= 4'(ERR_TAGS_QUARANTINED)));
     if (beat_valid) begin
       assume (live_q[beat_tag] && !write_q[beat_tag] && !completed_q[beat_tag] &&
               !append_hit[beat_tag] && beats_q[beat_tag] <= (LEN_W + 1)'(len_q[beat_tag]));
@@ -478,18 +487,13 @@ module atl_rob_formal #(
 
   always_comb begin
     gate_state = '0;
-    gate_en[0] = u_rob.g_token_bank[0].u_app_cg.en;
+    gate_en[0] = u_rob.u_attr_bank.g_group[0].u_gate.en;
     gate_en[1] = u_rob.g_token_bank[0].u_cpl_cg.en;
     gate_en[2] = u_rob.g_token_bank[0].u_state_cg.en;
-    gate_en[3] = u_rob.u_local_len_cg.en;
+    gate_en[3] = u_rob.u_local_len_bank.g_group[0].u_gate.en;
     gate_en[4] = u_rob.u_rd.u_out.g_gated.u_mem_cg.en;
     for (int t = 0; t < NUM_TOKENS; t++) begin
-      gate_state[0][t*(ID_W+2+LEN_W)+:ID_W+2+LEN_W] = {
-        u_rob.g_token_bank[0].id_bank[t],
-        u_rob.g_token_bank[0].write_bank[t],
-        u_rob.g_token_bank[0].reserve_bank[t],
-        u_rob.g_token_bank[0].len_bank[t]
-      };
+      gate_state[0][t*(ID_W+2+LEN_W)+:ID_W+2+LEN_W] = u_rob.attr_q[t];
       gate_state[1][t*5+:5] = {u_rob.g_token_bank[0].code_bank[t], u_rob.g_token_bank[0].prio_bank[t]};
       gate_state[2][t*2+:2] = {u_rob.g_token_bank[0].done_bank[t], u_rob.g_token_bank[0].at_head_bank[t]};
     end
@@ -499,8 +503,8 @@ module atl_rob_formal #(
     for (int e = 0; e < 3; e++) begin
       gate_state[4][e*32+:32] = 32'(u_rob.u_rd.u_out.mem[e]);
     end
-    gate_en[11] = u_rob.u_rd.u_r_cg.en;
-    gate_state[11] = GATE_BITS'({u_rob.u_rd.r_info_q, u_rob.u_rd.r_data_q, u_rob.u_rd.r_resp_q});
+    gate_en[11] = u_rob.u_rd.u_r_slice.g_port_gated.u_port_cg.en;
+    gate_state[11] = GATE_BITS'(u_rob.u_rd.u_r_slice.port_q);
     gate_en[5] = u_rob.g_list[0].u_list.u_live_cg.en;
     gate_en[6] = u_rob.g_list[1].u_list.u_live_cg.en;
     gate_en[7] = u_rob.g_list[0].u_list.u_ready_cg.en;

@@ -28,49 +28,59 @@ module atl_completer_drain #(
   import atl_pkg::*;
 
   localparam int unsigned GROUP_SIZE = (NUM_SLOTS < 32) ? NUM_SLOTS : 32;
-  localparam int unsigned NUM_GROUPS = NUM_SLOTS / GROUP_SIZE;
-  localparam int unsigned GROUP_W = $clog2(GROUP_SIZE);
 
-  logic     [      NODE_W-1:0] slot_src     [  NUM_SLOTS];
-  logic     [   NUM_SLOTS-1:0] sent_mask;
-  logic     [   NUM_SLOTS-1:0] source_match;
+  // Marker fields that the answer returns. The inbound header carries no
+  // destination, status or reserved bits, and a tracker keeping them would
+  // hold flops that synthesis ties to zero.
+  typedef struct packed {
+    logic [MARKER_W-1:0]  marker;
+    logic [CLASS_W-1:0]   tclass;
+    logic [NODE_W-1:0]    src;
+    logic [SESSION_W-1:0] session;
+    logic [GEN_W-1:0]     gen;
+    logic [HDR_TAG_W-1:0] tag;
+  } marker_fields_t;
 
-  logic     [ NUM_MARKERS-1:0] open;
-  logic     [   NUM_SLOTS-1:0] waits        [NUM_MARKERS];
-  atl_hdr_t                    opened_hdr   [NUM_MARKERS];
-  logic     [ NUM_MARKERS-1:0] done;
+  logic           [   NUM_SLOTS-1:0][NODE_W-1:0] slot_src;
+  logic           [   NUM_SLOTS-1:0]             sent_mask;
+  logic           [   NUM_SLOTS-1:0]             source_match;
 
-  logic     [MARKER_IDX_W-1:0] free_index;
-  logic                        free_found;
-  logic     [MARKER_IDX_W-1:0] answer_index;
-  logic                        answer_found;
+  logic           [ NUM_MARKERS-1:0]             open;
+  logic           [   NUM_SLOTS-1:0]             waits              [NUM_MARKERS];
+  marker_fields_t                                opened             [NUM_MARKERS];
+  logic           [ NUM_MARKERS-1:0]             done;
+
+  logic           [MARKER_IDX_W-1:0]             free_index;
+  logic                                          free_found;
+  logic           [MARKER_IDX_W-1:0]             answer_index;
+  logic                                          answer_found;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                          unused_marker_bits;
+  assign unused_marker_bits = ^{
+    marker_hdr.addr,
+    marker_hdr.reserved,
+    marker_hdr.prot,
+    marker_hdr.status,
+    marker_hdr.len,
+    marker_hdr.dst,
+    marker_hdr.mtype
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Source of every slot, in gated groups of slots
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_src_group
-    logic group_en;
-    logic group_clk;
-
-    assign group_en = alloc_valid && ((alloc_slot >> GROUP_W) == SLOT_W'(g));
-
-    atl_clock_gate u_gate (
-        .clk      (clk),
-        .en       (group_en),
-        .test_en  (1'b0),
-        .clk_gated(group_clk)
-    );
-
-    for (genvar i = 0; i < GROUP_SIZE; i++) begin : g_src
-      logic [NODE_W-1:0] src_q;
-
-      always_ff @(posedge group_clk) begin
-        if (group_en && (alloc_slot == SLOT_W'(g * GROUP_SIZE + i))) begin
-          src_q <= alloc_src;
-        end
-      end
-
-      assign slot_src[g*GROUP_SIZE+i] = src_q;
-    end
-  end
+  atl_gated_bank #(
+      .WIDTH     (NODE_W),
+      .DEPTH     (NUM_SLOTS),
+      .GROUP_SIZE(GROUP_SIZE)
+  ) u_src_bank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (alloc_valid),
+      .waddr(alloc_slot),
+      .wdata(alloc_src),
+      .q    (slot_src)
+  );
 
   always_comb begin
     sent_mask = '0;
@@ -99,6 +109,7 @@ module atl_completer_drain #(
     end
   end
 
+  // Own gate per tracker, as both the marker and every sent response write the wait set
   for (genvar m = 0; m < NUM_MARKERS; m++) begin : g_tracker
     logic take;
     logic clear;
@@ -127,20 +138,27 @@ module atl_completer_drain #(
     end
 
     // A response sent in the marker's own cycle is already ahead of it
-    logic     [NUM_SLOTS-1:0] waits_q;
-    atl_hdr_t                 hdr_q;
+    logic           [NUM_SLOTS-1:0] waits_q;
+    marker_fields_t                 hdr_q;
 
     always_ff @(posedge tracker_clk) begin
       if (take) begin
         waits_q <= unanswered & source_match & ~sent_mask;
-        hdr_q   <= marker_hdr;
+        hdr_q <= '{
+            marker: marker_hdr.marker,
+            tclass: marker_hdr.tclass,
+            src: marker_hdr.src,
+            session: marker_hdr.session,
+            gen: marker_hdr.gen,
+            tag: marker_hdr.tag
+        };
       end else if (open[m] && sent_valid) begin
         waits_q <= waits_q & ~sent_mask;
       end
     end
 
-    assign waits[m]      = waits_q;
-    assign opened_hdr[m] = hdr_q;
+    assign waits[m]  = waits_q;
+    assign opened[m] = hdr_q;
   end
 
   assign marker_room  = free_found;
@@ -151,12 +169,12 @@ module atl_completer_drain #(
   always_comb begin
     answer_hdr         = '0;
     answer_hdr.mtype   = MSG_DRAIN_ANSWER;
-    answer_hdr.tag     = opened_hdr[answer_index].tag;
-    answer_hdr.gen     = opened_hdr[answer_index].gen;
-    answer_hdr.session = opened_hdr[answer_index].session;
-    answer_hdr.tclass  = opened_hdr[answer_index].tclass;
-    answer_hdr.marker  = opened_hdr[answer_index].marker;
-    answer_hdr.dst     = opened_hdr[answer_index].src;
+    answer_hdr.tag     = opened[answer_index].tag;
+    answer_hdr.gen     = opened[answer_index].gen;
+    answer_hdr.session = opened[answer_index].session;
+    answer_hdr.tclass  = opened[answer_index].tclass;
+    answer_hdr.marker  = opened[answer_index].marker;
+    answer_hdr.dst     = opened[answer_index].src;
     answer_hdr.status  = RSP_OKAY;
   end
 

@@ -46,6 +46,14 @@ module atl_rob #(
   localparam int unsigned RELEASE_DELAY = 2;
   localparam int unsigned SLOT_W = $clog2(NUM_SLOTS);
   localparam int unsigned FREE_CNT_W = $clog2(NUM_SLOTS + 3);
+  localparam int unsigned LOCAL_CODE_W = 3;
+
+  typedef struct packed {
+    logic [ID_W-1:0]           id;
+    logic                      write;
+    logic                      reserve;
+    logic [atl_pkg::LEN_W-1:0] len;
+  } token_attr_t;
 
   // Append stage
   logic app_valid_q;
@@ -62,8 +70,6 @@ module atl_rob #(
   atl_pkg::err_code_e cpl_in_code[NUM_CPL];
   logic [NUM_CPL-1:0] cpl_in_prio;
   logic [NUM_CPL-1:0] cpl_early_valid_q;
-  logic [NUM_CPL-1:0][TOKEN_W-1:0] cpl_early_token_q;
-  atl_pkg::err_code_e cpl_early_code_q[NUM_CPL];
   logic [NUM_CPL-1:0] cpl_early_prio_q;
   logic [NUM_CPL-1:0] cpl_valid_q;
   logic [NUM_CPL-1:0][TOKEN_W-1:0] cpl_token_q;
@@ -72,6 +78,16 @@ module atl_rob #(
   logic [NUM_CPL-1:0] cpl_write;
   logic [NUM_CPL-1:0][ID_W-1:0] cpl_id;
   logic [NUM_CPL-1:0] cpl_head;
+
+  // Completion flops, narrowed to the bits each source can set
+  logic [CPL_TX_ABORT:0][TAG_W-1:0] link_early_tag_q;
+  logic [CPL_TX_ABORT:0][TAG_W-1:0] link_tag_q;
+  atl_pkg::err_code_e link_early_code_q[CPL_TX_ABORT];
+  atl_pkg::err_code_e link_code_q[CPL_TX_ABORT];
+  logic [LOCAL_W-1:0] local_early_index_q;
+  logic [LOCAL_W-1:0] local_index_q;
+  logic [LOCAL_CODE_W-1:0] local_early_code_q;
+  logic [LOCAL_CODE_W-1:0] local_code_q;
 
   // Per-token state
   logic [NUM_TOKENS-1:0] done_q;
@@ -232,20 +248,74 @@ module atl_rob #(
     end
   end
 
+  // The flops keep only what a source can set, because synthesis ties a flop
+  // without reset that only ever loads one value to its power-up value. The
+  // link sources name tags below NUM_TAGS and the TX abort lane always reports
+  // ERR_NOT_SENT. Ingress completes local tokens only, with the first four
+  // error codes, so we keep the local index and three code bits.
   always_ff @(posedge clk) begin
     for (int i = 0; i < NUM_CPL; i++) begin
       if (cpl_in_valid[i]) begin
-        cpl_early_token_q[i] <= cpl_in_token[i];
-        cpl_early_code_q[i]  <= cpl_in_code[i];
-        cpl_early_prio_q[i]  <= cpl_in_prio[i];
+        cpl_early_prio_q[i] <= cpl_in_prio[i];
       end
       if (cpl_early_valid_q[i]) begin
-        cpl_token_q[i] <= cpl_early_token_q[i];
-        cpl_code_q[i]  <= cpl_early_code_q[i];
-        cpl_prio_q[i]  <= cpl_early_prio_q[i];
+        cpl_prio_q[i] <= cpl_early_prio_q[i];
       end
     end
+
+    for (int i = 0; i <= CPL_TX_ABORT; i++) begin
+      if (cpl_in_valid[i]) begin
+        link_early_tag_q[i] <= cpl_in_token[i][TAG_W-1:0];
+      end
+      if (cpl_early_valid_q[i]) begin
+        link_tag_q[i] <= link_early_tag_q[i];
+      end
+    end
+
+    for (int i = 0; i < CPL_TX_ABORT; i++) begin
+      if (cpl_in_valid[i]) begin
+        link_early_code_q[i] <= cpl_in_code[i];
+      end
+      if (cpl_early_valid_q[i]) begin
+        link_code_q[i] <= link_early_code_q[i];
+      end
+    end
+
+    if (cpl_in_valid[CPL_LOCAL]) begin
+      local_early_index_q <= cpl_in_token[CPL_LOCAL][LOCAL_W-1:0];
+      local_early_code_q  <= cpl_in_code[CPL_LOCAL][LOCAL_CODE_W-1:0];
+    end
+    if (cpl_early_valid_q[CPL_LOCAL]) begin
+      local_index_q <= local_early_index_q;
+      local_code_q  <= local_early_code_q;
+    end
   end
+
+  // Completed tokens and codes
+  always_comb begin
+    for (int i = 0; i <= CPL_TX_ABORT; i++) begin
+      cpl_token_q[i] = TOKEN_W'(link_tag_q[i]);
+    end
+    for (int i = 0; i < CPL_TX_ABORT; i++) begin
+      cpl_code_q[i] = link_code_q[i];
+    end
+    cpl_code_q[CPL_TX_ABORT] = atl_pkg::ERR_NOT_SENT;
+    cpl_token_q[CPL_LOCAL] = TOKEN_W'(NUM_TAGS) + TOKEN_W'(local_index_q);
+    cpl_code_q[CPL_LOCAL] = atl_pkg::err_code_e'(atl_pkg::ERR_W'(local_code_q));
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_cpl_bits;
+  assign unused_cpl_bits = ^{
+    cpl_in_token[CPL_MATCH][TAG_W],
+    cpl_in_token[CPL_LANE0][TAG_W],
+    cpl_in_token[CPL_LANE1][TAG_W],
+    cpl_in_token[CPL_TX_ABORT][TAG_W],
+    cpl_in_token[CPL_LOCAL][TOKEN_W-1:LOCAL_W],
+    cpl_in_code[CPL_TX_ABORT],
+    cpl_in_code[CPL_LOCAL][atl_pkg::ERR_W-1:LOCAL_CODE_W]
+  };
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int i = 0; i < NUM_CPL; i++) begin
@@ -306,20 +376,45 @@ module atl_rob #(
     end
   end
 
-  // Token state and attributes in gated banks
+  // Append attributes, in gated groups of tokens
+  token_attr_t [NUM_TOKENS-1:0] attr_q;
+
+  atl_gated_bank #(
+      .WIDTH     ($bits(token_attr_t)),
+      .DEPTH     (NUM_TOKENS),
+      .GROUP_SIZE(TOKEN_BANK)
+  ) u_attr_bank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (app_valid_q),
+      .waddr(app_token_q),
+      .wdata({app_id_q, app_write_q, app_reserve_q, app_len_q}),
+      .q    (attr_q)
+  );
+
+  for (genvar t = 0; t < NUM_TOKENS; t++) begin : g_attr
+    assign id_q[t]      = attr_q[t].id;
+    assign write_q[t]   = attr_q[t].write;
+    assign reserve_q[t] = attr_q[t].reserve;
+    assign len_q[t]     = attr_q[t].len;
+  end
+
+  // Token state in gated banks
+  //
+  // Codes and flags keep their own gates, as several completions write them at once.
+  // A bank of local tokens alone keeps three code bits, as only ingress completes them.
   for (genvar bank = 0; bank < NUM_TOKEN_BANKS; bank++) begin : g_token_bank
     localparam int unsigned FIRST = bank * TOKEN_BANK;
     localparam int unsigned LAST = ((bank + 1) * TOKEN_BANK < NUM_TOKENS) ?
         (bank + 1) * TOKEN_BANK : NUM_TOKENS;
+    localparam int unsigned CODE_W = (FIRST >= NUM_TAGS) ? LOCAL_CODE_W : atl_pkg::ERR_W;
 
-    logic [LAST-FIRST-1:0] app_en;
     logic [LAST-FIRST-1:0] cpl_en;
     atl_pkg::err_code_e cpl_code[LAST-FIRST];
     logic [LAST-FIRST-1:0] cpl_prio;
     logic app_bank_en;
     logic cpl_bank_en;
     logic state_en;
-    logic app_clk;
     logic cpl_clk;
     logic state_clk;
 
@@ -329,7 +424,6 @@ module atl_rob #(
 
     always_comb begin
       for (int t = 0; t < LAST - FIRST; t++) begin
-        app_en[t]   = app_valid_q && app_token_q == TOKEN_W'(FIRST + t);
         cpl_en[t]   = 1'b0;
         cpl_code[t] = atl_pkg::ERR_NONE;
         cpl_prio[t] = 1'b0;
@@ -351,13 +445,6 @@ module atl_rob #(
         cpl_bank_en = cpl_bank_en | (cpl_valid_q[i] && in_token_bank(cpl_token_q[i]));
       end
     end
-
-    atl_clock_gate u_app_cg (
-        .clk      (clk),
-        .en       (app_bank_en),
-        .test_en  (1'b0),
-        .clk_gated(app_clk)
-    );
 
     atl_clock_gate u_cpl_cg (
         .clk      (clk),
@@ -403,28 +490,13 @@ module atl_rob #(
       end
     end
 
-    logic [ID_W-1:0] id_bank[LAST-FIRST];
-    logic [LAST-FIRST-1:0] write_bank;
-    logic [LAST-FIRST-1:0] reserve_bank;
-    logic [atl_pkg::LEN_W-1:0] len_bank[LAST-FIRST];
-    atl_pkg::err_code_e code_bank[LAST-FIRST];
+    logic [CODE_W-1:0] code_bank[LAST-FIRST];
     logic [LAST-FIRST-1:0] prio_bank;
-
-    always_ff @(posedge app_clk) begin
-      for (int t = 0; t < LAST - FIRST; t++) begin
-        if (app_en[t]) begin
-          id_bank[t] <= app_id_q;
-          write_bank[t] <= app_write_q;
-          reserve_bank[t] <= app_reserve_q;
-          len_bank[t] <= app_len_q;
-        end
-      end
-    end
 
     always_ff @(posedge cpl_clk) begin
       for (int t = 0; t < LAST - FIRST; t++) begin
         if (cpl_en[t]) begin
-          code_bank[t] <= cpl_code[t];
+          code_bank[t] <= CODE_W'(cpl_code[t]);
           prio_bank[t] <= cpl_prio[t];
         end
       end
@@ -433,34 +505,32 @@ module atl_rob #(
     for (genvar t = 0; t < LAST - FIRST; t++) begin : g_token
       assign done_q[FIRST+t] = done_bank[t];
       assign at_head_q[FIRST+t] = at_head_bank[t];
-      assign id_q[FIRST+t] = id_bank[t];
-      assign write_q[FIRST+t] = write_bank[t];
-      assign reserve_q[FIRST+t] = reserve_bank[t];
-      assign len_q[FIRST+t] = len_bank[t];
-      assign code_q[FIRST+t] = code_bank[t];
+      assign code_q[FIRST+t] = atl_pkg::err_code_e'(atl_pkg::ERR_W'(code_bank[t]));
       assign prio_q[FIRST+t] = prio_bank[t];
     end
   end
 
   // Local read lengths reach past four beats for unsupported bursts
-  logic local_len_en;
-  logic local_len_clk;
+  logic                                 local_len_write;
+  logic [NUM_LOCAL-1:0][BEAT_CNT_W-1:0] local_len_bank;
 
-  assign local_len_en = app_valid_q & (app_token_q >= TOKEN_W'(NUM_TAGS));
+  assign local_len_write = app_valid_q & (app_token_q >= TOKEN_W'(NUM_TAGS));
 
-  atl_clock_gate u_local_len_cg (
-      .clk      (clk),
-      .en       (local_len_en),
-      .test_en  (1'b0),
-      .clk_gated(local_len_clk)
+  atl_gated_bank #(
+      .WIDTH     (BEAT_CNT_W),
+      .DEPTH     (NUM_LOCAL),
+      .GROUP_SIZE(NUM_LOCAL)
+  ) u_local_len_bank (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .we   (local_len_write),
+      .waddr(app_token_q[LOCAL_W-1:0]),
+      .wdata(app_axi_len_q),
+      .q    (local_len_bank)
   );
 
-  always_ff @(posedge local_len_clk) begin
-    for (int l = 0; l < NUM_LOCAL; l++) begin
-      if (app_valid_q && app_token_q == TOKEN_W'(NUM_TAGS + l)) begin
-        local_len_q[l] <= app_axi_len_q;
-      end
-    end
+  for (genvar l = 0; l < NUM_LOCAL; l++) begin : g_local_len
+    assign local_len_q[l] = local_len_bank[l];
   end
 
   // Order lists
