@@ -10,6 +10,14 @@ PERIOD = 3000.0
 BLOCK_BUDGET = 0.4 * PERIOD
 TOP_BUDGET = 0.2 * PERIOD
 
+# Time kept free on a path through a unit beyond its own delay. Hold repair
+# in the layout pads such a path to at least the spread of the clock tree,
+# about 150 ps to 200 ps, and needs room for it within the unit's budgets.
+THROUGH_ROOM = 200.0
+
+# Least margin that mending leaves a neighbour of such a unit
+NEIGHBOUR_ROOM = 100.0
+
 
 def base(port):
     return re.sub(r"\[\d+\]$", "", port)
@@ -132,8 +140,9 @@ def step_down(delay):
 def merge(paths):
     """Splits that fit the crossings of every build, as rows of the budget table.
     The splits of single crossings are then mended where a path through a unit
-    would get less than its delay between the input and the output delay of
-    that unit."""
+    would get less than its delay and some room for hold repair between the
+    input and the output delay of that unit, as far as the units beside it
+    allow."""
     groups = {}
     through = {}
     for path in paths:
@@ -166,7 +175,8 @@ def merge(paths):
     mended = set()
     for _ in range(20):
         changed = False
-        for (unit, source, sink), delay in sorted(through.items()):
+        for (unit, source, sink), own_delay in sorted(through.items()):
+            delay = own_delay + THROUGH_ROOM
             need = 100 * delay / PERIOD
             in_share, in_free = input_share(unit, source)
             out_share, out_free = output_share(unit, sink)
@@ -178,7 +188,7 @@ def merge(paths):
                 for key in shares:
                     if key[2] == unit and key[3] == source and shares[key]:
                         room = step_down(PERIOD - delay - out_share * PERIOD / 100)
-                        if groups[key][0] <= room * PERIOD / 100 and room < shares[key]:
+                        if groups[key][0] + NEIGHBOUR_ROOM <= room * PERIOD / 100 and room < shares[key]:
                             shares[key] = room
                             mended.add(key)
                             changed = True
@@ -187,7 +197,7 @@ def merge(paths):
                 for key in shares:
                     if key[0] == unit and key[1] == sink and shares[key]:
                         share = 100 - step_down(PERIOD - delay - in_share * PERIOD / 100)
-                        if groups[key][1] <= (100 - share) * PERIOD / 100 and share > shares[key]:
+                        if groups[key][1] + NEIGHBOUR_ROOM <= (100 - share) * PERIOD / 100 and share > shares[key]:
                             shares[key] = share
                             mended.add(key)
                             changed = True
