@@ -172,43 +172,50 @@ def merge(paths):
             return max(found), True
         return 40, False
 
-    mended = set()
-    for _ in range(20):
-        changed = False
-        for (unit, source, sink), own_delay in sorted(through.items()):
-            delay = own_delay + THROUGH_ROOM
-            need = 100 * delay / PERIOD
-            in_share, in_free = input_share(unit, source)
-            out_share, out_free = output_share(unit, sink)
-            if in_share + need + out_share <= 100:
-                continue
-            # Take the excess from the input side where its driver allows, then
-            # from the output side
-            if in_free:
-                for key in shares:
-                    if key[2] == unit and key[3] == source and shares[key]:
-                        room = step_down(PERIOD - delay - out_share * PERIOD / 100)
-                        if groups[key][0] + NEIGHBOUR_ROOM <= room * PERIOD / 100 and room < shares[key]:
-                            shares[key] = room
-                            mended.add(key)
-                            changed = True
-            in_share, _ = input_share(unit, source)
-            if in_share + need + out_share > 100 and out_free:
-                for key in shares:
-                    if key[0] == unit and key[1] == sink and shares[key]:
-                        share = 100 - step_down(PERIOD - delay - in_share * PERIOD / 100)
-                        if groups[key][1] + NEIGHBOUR_ROOM <= (100 - share) * PERIOD / 100 and share > shares[key]:
-                            shares[key] = share
-                            mended.add(key)
-                            changed = True
-        if not changed:
-            break
+    # First every path through a unit gets its own delay, then the room for
+    # hold repair where it can. A share that was moved one way is not moved
+    # back, which would undo the mend of the unit on its other side.
+    moves = {}
+    for room_for_hold in (0.0, THROUGH_ROOM):
+        for _ in range(20):
+            changed = False
+            for (unit, source, sink), own_delay in sorted(through.items()):
+                delay = own_delay + room_for_hold
+                neighbour = NEIGHBOUR_ROOM if room_for_hold else 0.0
+                need = 100 * delay / PERIOD
+                in_share, in_free = input_share(unit, source)
+                out_share, out_free = output_share(unit, sink)
+                if in_share + need + out_share <= 100:
+                    continue
+                # Take the excess from the input side where its driver allows, then
+                # from the output side
+                if in_free:
+                    for key in shares:
+                        if key[2] == unit and key[3] == source and shares[key]:
+                            room = step_down(PERIOD - delay - out_share * PERIOD / 100)
+                            if (groups[key][0] + neighbour <= room * PERIOD / 100 and room < shares[key]
+                                    and moves.get(key, -1) < 0):
+                                shares[key] = room
+                                moves[key] = -1
+                                changed = True
+                in_share = input_share(unit, source)[0]
+                if in_share + need + out_share > 100 and out_free:
+                    for key in shares:
+                        if key[0] == unit and key[1] == sink and shares[key]:
+                            share = 100 - step_down(PERIOD - delay - in_share * PERIOD / 100)
+                            if (groups[key][1] + neighbour <= (100 - share) * PERIOD / 100 and share > shares[key]
+                                    and moves.get(key, 1) > 0):
+                                shares[key] = share
+                                moves[key] = 1
+                                changed = True
+            if not changed:
+                break
 
     for key, (arrival, need, before, after) in sorted(groups.items()):
         share = shares[key]
         if share == 50:
             continue
-        if before > 1 or after > 1 or key in mended:
+        if before > 1 or after > 1 or key in moves:
             reason = "through"
         else:
             reason = "receiver" if share and share < 50 else "driver"
