@@ -15,9 +15,6 @@ TOP_BUDGET = 0.2 * PERIOD
 # about 150 ps to 200 ps, and needs room for it within the unit's budgets.
 THROUGH_ROOM = 200.0
 
-# Least margin that mending leaves a neighbour of such a unit
-NEIGHBOUR_ROOM = 100.0
-
 
 def base(port):
     return re.sub(r"\[\d+\]$", "", port)
@@ -70,7 +67,8 @@ class Paths:
     """Latest arrival at each unit output and latest need behind each unit input,
     over the paths that run through units, with the number of units they pass."""
 
-    def __init__(self, ports, through, drivers, readers):
+    def __init__(self, ports, through, drivers, readers, room=0.0):
+        self.room = room
         self.ports = ports
         self.through = through
         self.into = {}
@@ -92,8 +90,8 @@ class Paths:
         best = (own, 1)
         for source, delay in self.into.get(key, []):
             time, count = self.input_arrival(unit, source)
-            if time + delay > best[0]:
-                best = (time + delay, count + 1)
+            if time + delay + self.room > best[0]:
+                best = (time + delay + self.room, count + 1)
         self.arrivals[key] = best
         return best
 
@@ -120,8 +118,8 @@ class Paths:
         best = (own, 1)
         for sink, delay in self.through.get(unit, {}).get(port, []):
             time, count = self.output_need(unit, sink)
-            if time + delay > best[0]:
-                best = (time + delay, count + 1)
+            if time + delay + self.room > best[0]:
+                best = (time + delay + self.room, count + 1)
         self.needs[key] = best
         return best
 
@@ -133,93 +131,43 @@ class Paths:
         return best
 
 
-def step_down(delay):
-    return 5 * int(100 * delay / PERIOD / 5)
+def share_of(arrival, need, before, after):
+    """The driver's share of a crossing in percent, 50 where it need not move,
+    or None where the crossing misses the period."""
+    if arrival + need > PERIOD:
+        return None
+    if before == after == 1:
+        return split(arrival, need, 1, 1)
+    return round(200 * (arrival + PERIOD - need) / 2 / PERIOD) / 2
 
 
 def merge(paths):
     """Splits that fit the crossings of every build, as rows of the budget table.
-    The splits of single crossings are then mended where a path through a unit
-    would get less than its delay and some room for hold repair between the
-    input and the output delay of that unit, as far as the units beside it
-    allow."""
+
+    A crossing on a path through a unit is split at the middle of the window
+    between its latest arrival and the latest time that still leaves the rest
+    of the path its delay. For a path through a unit from one crossing to the
+    next, both windows move by at least the unit's delay, so their middles do
+    too, and every unit on the path keeps its delay between its port delays."""
     groups = {}
-    through = {}
     for path in paths:
-        through_path = Path(path).with_name("through.tsv")
-        for line in through_path.read_text().splitlines()[1:]:
-            unit, source, sink, delay = line.split("\t")
-            through[(unit, source, sink)] = max(through.get((unit, source, sink), 0.0), float(delay))
         for line in Path(path).read_text().splitlines()[1:]:
             driver, driver_port, receiver, receiver_port, arrival, need, before, after = line.split("\t")
             key = (driver, driver_port, receiver, receiver_port)
             old = groups.get(key, (0.0, 0.0, 1, 1))
             groups[key] = (max(old[0], float(arrival)), max(old[1], float(need)),
                            max(old[2], int(before)), max(old[3], int(after)))
-    shares = {key: split(*value) for key, value in groups.items()}
-
-    # Input delay of each unit input and output delay of each unit output, in
-    # percent; ports without a crossing are those of the block or the top
-    def input_share(unit, port):
-        found = [shares[key] for key in shares if key[2] == unit and key[3] == port and shares[key]]
-        if found:
-            return max(found), True
-        return (20 if port in ("rst_n", "port_en") else 40), False
-
-    def output_share(unit, port):
-        found = [100 - shares[key] for key in shares if key[0] == unit and key[1] == port and shares[key]]
-        if found:
-            return max(found), True
-        return 40, False
-
-    # First every path through a unit gets its own delay, then the room for
-    # hold repair where it can. A share that was moved one way is not moved
-    # back, which would undo the mend of the unit on its other side.
-    moves = {}
-    for room_for_hold in (0.0, THROUGH_ROOM):
-        for _ in range(20):
-            changed = False
-            for (unit, source, sink), own_delay in sorted(through.items()):
-                delay = own_delay + room_for_hold
-                neighbour = NEIGHBOUR_ROOM if room_for_hold else 0.0
-                need = 100 * delay / PERIOD
-                in_share, in_free = input_share(unit, source)
-                out_share, out_free = output_share(unit, sink)
-                if in_share + need + out_share <= 100:
-                    continue
-                # Take the excess from the input side where its driver allows, then
-                # from the output side
-                if in_free:
-                    for key in shares:
-                        if key[2] == unit and key[3] == source and shares[key]:
-                            room = step_down(PERIOD - delay - out_share * PERIOD / 100)
-                            if (groups[key][0] + neighbour <= room * PERIOD / 100 and room < shares[key]
-                                    and moves.get(key, -1) < 0):
-                                shares[key] = room
-                                moves[key] = -1
-                                changed = True
-                in_share = input_share(unit, source)[0]
-                if in_share + need + out_share > 100 and out_free:
-                    for key in shares:
-                        if key[0] == unit and key[1] == sink and shares[key]:
-                            share = 100 - step_down(PERIOD - delay - in_share * PERIOD / 100)
-                            if (groups[key][1] + neighbour <= (100 - share) * PERIOD / 100 and share > shares[key]
-                                    and moves.get(key, 1) > 0):
-                                shares[key] = share
-                                moves[key] = 1
-                                changed = True
-            if not changed:
-                break
-
     for key, (arrival, need, before, after) in sorted(groups.items()):
-        share = shares[key]
-        if share == 50:
+        through = before > 1 or after > 1
+        share = share_of(arrival, need, before, after)
+        if share == 50 and not through:
             continue
-        if before > 1 or after > 1 or key in moves:
+        if through:
             reason = "through"
         else:
-            reason = "receiver" if share and share < 50 else "driver"
-        print(f"  {{{key[0]:<13} {key[1]:<22} {key[2]:<13} {key[3]:<22} {share if share else 'misses':>2} {reason}}}")
+            reason = "receiver" if share is not None and share < 50 else "driver"
+        share = "misses" if share is None else share
+        print(f"  {{{key[0]:<13} {key[1]:<22} {key[2]:<13} {key[3]:<22} {share:>4} {reason}}}")
 
 
 def main():
@@ -258,12 +206,24 @@ def main():
                     crossings.append((source, sink))
     ports = {unit: read_ports(args.timing, unit) for unit in units}
     through = {unit: read_through(args.timing, unit) for unit in units}
-    paths = Paths(ports, through, drivers, readers)
+    # The most room for hold repair on paths through units that every
+    # crossing of the build still allows
+    for room in (THROUGH_ROOM, THROUGH_ROOM / 2, 0.0):
+        paths = Paths(ports, through, drivers, readers, room)
+        if all(paths.arrival(*source)[0] + paths.need(*sink)[0] <= PERIOD for source, sink in crossings):
+            break
+    print(f"room kept on each path through a unit: {room:.0f} ps")
 
     groups = {}
     for source, sink in crossings:
         arrival, before = paths.arrival(*source)
         need, after = paths.need(*sink)
+        # A port that any path through its unit reaches is split in the
+        # middle of its window too, even where that path is not the worst
+        if (source[0], source[1]) in paths.into:
+            before = max(before, 2)
+        if sink[1] in through.get(sink[0], {}):
+            after = max(after, 2)
         key = (source[0], base(source[1]), sink[0], base(sink[1]))
         group = groups.setdefault(key, {"bits": 0, "arrival": 0.0, "need": 0.0, "sum": 0.0,
                                         "before": 1, "after": 1})
@@ -279,7 +239,7 @@ def main():
     uneven = 0
     for key in sorted(groups):
         group = groups[key]
-        share = split(group["arrival"], group["need"], group["before"], group["after"])
+        share = share_of(group["arrival"], group["need"], group["before"], group["after"])
         uneven += share != 50
         if share == 50 and not args.all:
             continue
