@@ -6,11 +6,13 @@ EQCHECK_MODE ?= reset
 EQCHECK_REGISTERS ?= free
 EQCHECK_RESET_CYCLES ?= 4
 
-# $(call unit_reference,UNIT,FILELIST,OUTDIR,PARAMETERS) is the command that writes
-# the reference of one unit, read from the build's sources with the defines of
-# synthesis and the parameters that the build gives the unit. Macros stay boxes.
+# $(call unit_reference,UNIT,FILELIST,OUTDIR,PARAMETERS,BOXES) is the command that
+# writes the reference of one unit, read from the build's sources with the
+# defines of synthesis and the parameters that the build gives the unit.
+# Macros and the modules named in BOXES stay boxes.
 unit_reference = $(GATESYN) ref --top $(1) $(addprefix --lib ,$(ASAP7_SS_LIBS) $(ATL_MACRO_LIBS)) \
-  -D ATL_SYNTH_MACROS --ignore-assertions $(addprefix -G ,$(4)) --findings $(3)/$(1).findings \
+  -D ATL_SYNTH_MACROS --ignore-assertions $(addprefix -G ,$(4)) $(addprefix --blackbox ,$(5)) \
+  --findings $(3)/$(1).findings \
   -o $(3)/$(1).v -f $(2) > $(3)/$(1).log 2>&1 || { tail -20 $(3)/$(1).log; exit 1; };
 
 # Cells of the layout without pins (taps, fillers, decaps), which the Liberty
