@@ -72,6 +72,7 @@ $(addprefix synth_,$(BUILDS)): synth_%:
 	  echo "$$unit $$(awk '/^wns/ {w = $$2} /^tns/ {t = $$2} END {print w, t}' $(BUILD)/synth/$*/timing/$$unit.budget.rpt)"; \
 	done | tee $(BUILD)/synth/$*/budgets.txt
 	@mkdir -p $(BUILD)/synth/$*/reference; $(foreach unit,$(UNITS_$*),$(call unit_reference,$(unit),$(FLIST_$*),$(BUILD)/synth/$*/reference,$(PARAMS_$*_$(unit))))
+	@$(call unit_reference,$(TOP_$*),$(FLIST_$*),$(BUILD)/synth/$*/reference,,$(UNITS_$*))
 
 # Layout of each build from its synthesized netlist, outside CI, then the
 # routed netlist checked against the RTL and simulated. The routed netlist of
@@ -106,20 +107,24 @@ PARAMS_bridge_atl_link := HAS_COMPLETER=1
 equiv: $(addprefix equiv_,$(BUILDS))
 gls: $(addprefix gls_,$(BUILDS))
 
-# A whole netlist is first split into its units. Every unit is checked even
-# after a failure, and the build passes only if each one passed. A unit of the
-# bridge build whose netlist and reference are those of a unit that passed in
-# the requester build is not checked twice.
-unit_netlist = $(if $(findstring %,$(NETLIST_$(1))),$(subst %,$(2),$(NETLIST_$(1))),$(BUILD)/eqcheck/$(1)/netlist/units/$(2).v)
+# A whole netlist is first split into its units. The top module is checked
+# too, with the units as boxes; where NETLIST_<build> names one netlist a
+# unit, the top module comes from make synth, as the layout keeps it. Every
+# unit is checked even after a failure, and the build passes only if each one
+# passed. A unit of the bridge build whose netlist and reference are those of
+# a unit that passed in the requester build is not checked twice.
+EQUIV_PARTS_requester = $(UNITS_requester) $(TOP_requester)
+EQUIV_PARTS_bridge = $(UNITS_bridge) $(TOP_bridge)
+unit_netlist = $(if $(findstring %,$(NETLIST_$(1))),$(if $(filter $(2),$(TOP_$(1))),$(BUILD)/synth/$(1)/units/$(2).v,$(subst %,$(2),$(NETLIST_$(1)))),$(BUILD)/eqcheck/$(1)/netlist/units/$(2).v)
 
 $(addprefix equiv_,$(BUILDS)): equiv_%:
 	@rm -rf $(BUILD)/eqcheck/$*; mkdir -p $(BUILD)/eqcheck/$*
 	$(if $(findstring %,$(NETLIST_$*)),,$(PYTHON) syn/netlist_units.py $(NETLIST_$*) --top $(TOP_$*) \
 	  --units $(subst $(space),$(comma),$(UNITS_$*)) --out $(BUILD)/eqcheck/$*/netlist \
 	  $(addprefix --lib ,$(ASAP7_SS_LIBS)) $(addprefix --macro-lib ,$(ATL_MACRO_LIBS)))
-	@$(MAKE) --no-print-directory -k $(addprefix equiv_$*_,$(UNITS_$*)) || true
+	@$(MAKE) --no-print-directory -k $(addprefix equiv_$*_,$(EQUIV_PARTS_$*)) || true
 	@echo "equivalence of the $* build, unit by unit:"; failed=0; \
-	  for unit in $(UNITS_$*); do \
+	  for unit in $(EQUIV_PARTS_$*); do \
 	    result=$(BUILD)/eqcheck/$*/$$unit/result.txt; \
 	    if [ -f $$result ]; then cat $$result; else echo "$$unit not run"; fi; \
 	    grep -q ' exit 0,\| as in ' $$result 2>/dev/null || failed=1; \
@@ -140,7 +145,7 @@ equiv_$(1)_$(2):
 equiv_run_$(1)_$(2):
 	$$(call unit_equivalence,$(2),$(call unit_netlist,$(1),$(2)),$(BUILD)/synth/$(1)/reference,$(BUILD)/eqcheck/$(1)/$(2))
 endef
-$(foreach build,$(BUILDS),$(foreach unit,$(UNITS_$(build)),$(eval $(call equiv_unit_rule,$(build),$(unit)))))
+$(foreach build,$(BUILDS),$(foreach unit,$(EQUIV_PARTS_$(build)),$(eval $(call equiv_unit_rule,$(build),$(unit)))))
 
 $(addprefix gls_,$(BUILDS)): gls_%:
 	$(call netlist_sim,gls_$*,$(TOP_$*),$(NETLIST_$*))

@@ -189,12 +189,10 @@ def module_text(path):
 
 def compare(first, second):
     """Units of two builds whose written modules are the same, line for line."""
-    names = sorted(path.stem for path in Path(first).glob("*.v"))
+    names = sorted(path.stem for path in Path(first).glob("*.v") if (Path(second) / path.name).exists())
     for name in names:
         other = Path(second) / f"{name}.v"
-        if not other.exists():
-            print(f"{name:<15} only in {first}")
-        elif module_text(Path(first) / f"{name}.v") == module_text(other):
+        if module_text(Path(first) / f"{name}.v") == module_text(other):
             print(f"{name:<15} identical")
         else:
             print(f"{name:<15} differs")
@@ -352,8 +350,6 @@ def main():
             content = text.readlines()
         header = content[0] if content and content[0].startswith("/*") else ""
         for name, unit in owner.items():
-            if name == args.top:
-                continue
             module = modules[name]
             (out / "units" / f"{unit}.v").write_text(
                 header + "".join(content[module.first_line:module.last_line + 1]))
