@@ -5,12 +5,45 @@ Both builds are synthesized at full size (512 tags, 512-bit data, 1,024
 destinations) for ASAP7 at the slow corner, with one 333 MHz clock on ``clk``.
 ``make synth`` runs it and leaves the netlists and reports in
 ``build/synth/requester`` and ``build/synth/bridge``. The tools behind the
-target and the reports it writes are described in ``tools/README.rst``.
+target and the reports it writes are described in the tool flow notes
+(Tool flow, Synthesis).
+
+Unit hierarchy
+--------------
+
+Each build is far larger than a block that can be laid out whole (about
+420,000 cells in the requester build and 530,000 in the bridge build), so the
+netlist keeps the units as modules, and each unit is laid out and proved equal
+to its RTL on its own. The units are ``atl_ingress``, ``atl_ort``,
+``atl_timeout``, ``atl_health``, ``atl_rsp_match``, ``atl_rob``, ``atl_link``
+and ``atl_regs``, and ``atl_completer`` in the bridge build. Everything below
+a unit (RAM wrappers, FIFOs, clock gates, sub-units) is flattened into it, and
+``atl_core`` and the interfaces are flattened into the top module, which then
+holds only the reset register (``atl_reset``) and a few gates and tie cells.
+
+A unit module keeps the ports of its RTL. An interface port becomes one port
+for each member of its modport, named after the interface port and the member
+(``axi.awaddr``, ``tbl.req_valid``), and no logic or constant crosses a unit
+border. Synthesis still builds each unit where it stands, with the timing of
+the whole build, so the two builds give different netlists of the same unit.
+
+After synthesis, ``syn/netlist_units.py`` reads the written netlist and counts
+the cells of every module. The target fails if a module other than the top
+and the units holds a cell, if a unit is missing or placed more than once, or
+if a cell belongs to no library. The script writes each unit module alone to
+``build/synth/<build>/units/<unit>.v``, which is the netlist that the layout
+of that unit reads (its design name is the module name, the same in both
+builds), and the top module alone beside them. It also writes
+``unit_ports.tsv``, which tells for every unit port whether it reaches a port
+of the block, another unit or the top's own logic, and ``unit_nets.tsv``,
+which gives the driver and readers of every net between units. The target
+prints the cells, registers, macros and clock gates of every unit. ``make
+synth`` ends by comparing the unit modules of the two builds.
 
 Constraints
 -----------
 
-``syn/atl.sdc`` holds the whole constraint set. It declares a 3,000 ps clock
+``syn/atl.sdc`` holds the constraints of a whole build. It declares a 3,000 ps clock
 on ``clk`` and puts a max delay of 1,200 ps (40% of the period) and a min
 delay of 0 on every other input and on every output. The neighbours (AXI
 fabric, APB bus and link layer) run on the same clock, so their own logic
@@ -19,7 +52,8 @@ synchronous input and is timed like the others. There are no timing
 exceptions.
 
 Note that a path from an input port straight to an output port has only 600
-ps of logic under these budgets.
+ps of logic under these budgets. The budgets of the ports of a unit laid out
+alone are described under Port budgets of the units.
 
 Memories and clock gates
 ------------------------
@@ -81,28 +115,116 @@ the more pessimistic of the two. Neither replaces a timed layout.
      - Worst slack by report_checks (ps)
      - Total negative slack (ps)
    * - requester
-     - 426,651
-     - 66,316
-     - 79,809
+     - 419,350
+     - 67,717
+     - 79,683
      - 242
-     - +27
-     - +158.4
+     - +44
+     - +48.9
      - 0
    * - bridge
-     - 535,693
-     - 93,508
-     - 100,719
+     - 531,915
+     - 94,872
+     - 100,785
      - 294
-     - +3
-     - +93.8
-     - 0
+     - -239
+     - -439.8
+     - -439.8
 
 By the layout estimate the latest path of the requester build runs from the
-response matcher's tag register (``u_rsp_match.s1_tag_q``) to a bank clock-gate
-enable of the table state (``u_ort.u_state``), and that of the bridge build
-from the ingress send head (``u_ingress.u_tx.head``) to the link's VC 0 credit
-count (``u_link.u_tx.credit_vc0``). The APB outputs come from flops, so the
-APB read path ends at a register.
+response matcher's tag register (``u_rsp_match/s1_tag_q``) to a bank
+clock-gate enable of the table state (``u_ort/u_state``), across two units,
+and meets the clock. The bridge build misses the clock on one path inside the
+completer's free-slot search (``u_completer/u_slots.free_slot``), by 239 ps
+by the estimate and 439.8 ps by ``report_checks``. Every other endpoint of
+the bridge build has at least 97.9 ps of slack (see Remaining paths). The
+APB outputs come from flops, so the APB read path ends at a register. No path
+runs from an input port to an output port in either build.
+
+The units hold these cells. The top module of each build holds the reset
+register and its copies (9 flops in the requester build and 10 in the bridge
+build) with 12 other cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells (requester)
+     - Registers (requester)
+     - Macros (requester)
+     - Cells (bridge)
+     - Registers (bridge)
+     - Macros (bridge)
+   * - ``atl_ingress``
+     - 21,265
+     - 4,191
+     - 27
+     - 20,814
+     - 4,191
+     - 27
+   * - ``atl_ort``
+     - 47,290
+     - 5,073
+     - 12
+     - 46,977
+     - 5,073
+     - 12
+   * - ``atl_timeout``
+     - 78,142
+     - 11,820
+     - 8
+     - 77,084
+     - 11,820
+     - 8
+   * - ``atl_health``
+     - 78,560
+     - 8,396
+     - 0
+     - 78,339
+     - 8,396
+     - 0
+   * - ``atl_rsp_match``
+     - 3,467
+     - 1,120
+     - 0
+     - 3,475
+     - 1,120
+     - 0
+   * - ``atl_rob``
+     - 169,576
+     - 31,940
+     - 50
+     - 169,304
+     - 31,940
+     - 50
+   * - ``atl_link``
+     - 11,491
+     - 3,169
+     - 24
+     - 21,096
+     - 5,870
+     - 54
+   * - ``atl_regs``
+     - 9,538
+     - 1,999
+     - 0
+     - 9,573
+     - 1,999
+     - 0
+   * - ``atl_completer``
+     - none
+     - none
+     - none
+     - 105,231
+     - 24,453
+     - 10
+
+No unit netlist is the same in both builds. Every unit but the link and the
+completer has the same RTL and registers in both, but each is built with the
+timing of its own build, so its gates differ (by 8 cells in the matcher and by
+about 1,100 in the timeout engine). The link differs in its RTL as well,
+because the bridge build adds the inbound queue of VC 0 (30 macros). Each unit
+therefore has its own layout and its own equivalence check in each build.
 
 The requester build holds these macros.
 
@@ -156,27 +278,46 @@ In all it has 74 ``fakeregfile_128x64``, 75 ``fakeregfile_32x46``, 8
 Equivalence and netlist simulation
 ----------------------------------
 
-Two targets sign off a netlist of each build. Both take the netlist named by
+Two targets sign off the netlist of each build. ``make equiv_<build>`` proves
+each unit module of the netlist equal to the RTL of that unit, and the top
+module equal to the RTL of the top with the units as boxes, and ``make
+gls_<build>`` simulates the whole netlist. Both take the netlist named by
 ``NETLIST_requester`` or ``NETLIST_bridge``, which defaults to the output of
-``make synth`` (``build/synth/<build>/<top>.v``), so the routed netlist can
-be checked by setting the variable. The tools and their settings are listed
-in ``tools/README.rst``.
+``make synth`` (``build/synth/<build>/<top>.v``). For the equivalence check
+the variable may also name one netlist per unit, with ``%`` in place of the
+unit name, which is how the routed units are checked, for example
+``make equiv_requester NETLIST_requester='build/pnr/requester/%/%.v'``. The
+top module then comes from ``make synth``, because the layout keeps it as it
+is. Each unit (and the top) can also be checked alone with
+``make equiv_<build>_<unit>``, which is what ``make equiv_<build>`` runs.
 
-``make equiv_<build>`` proves the netlist equal to the RTL of its build,
-read with ``ATL_SYNTH_MACROS`` defined, so that the macros are compared at
-their pins. Both designs are held in reset (``rst_n`` low) for four cycles of
-``clk``, which reaches every unit through the registered reset, and are then
-compared cycle by cycle. The proof therefore covers only
-the states reachable after reset. It says nothing about a netlist that starts
-from another power-up state, which is why the netlist simulation below starts
-from X. Registers need not pair one to one, because synthesis removes unread
-and constant registers and merges equal ones. The reference and the
-intermediate stages that guide the proof are written by ``make synth``, which
-therefore has to run first. An undecided result, or a run over the budget of
-3,600 s (``EQCHECK_BUDGET_S``), fails the target.
+The reference of a unit is the unit alone, as its own top, read from the
+file list of the build with ``ATL_SYNTH_MACROS`` defined, so that the macros
+are compared at their pins, and with the parameters that the build gives it
+(the link takes ``HAS_COMPLETER`` from the build). ``make synth`` writes the
+references beside the netlist, so they always come from the RTL that was
+synthesized. Both designs are held in reset (``rst_n`` of the unit low) for
+four cycles of ``clk`` and are then compared cycle by cycle with every input
+free. The proof therefore covers only the states reachable after reset. It
+says nothing about a netlist that starts from another power-up state, which
+is why the netlist simulation below starts from X. Registers need not pair
+one to one, because synthesis removes unread and constant registers and
+merges equal ones.
 
-Every macro tile has a reader in both builds, so the netlist holds every
-macro of the reference and the whole reference is compared.
+Each unit is a job of its own with a budget of 3,600 s (``EQUIV_BUDGET_S``).
+A difference, an undecided point or a run over the budget fails the unit,
+and the target fails if any unit fails. Every unit is run even after a
+failure, and the target ends with one line for each. A unit of the bridge
+build whose netlist and reference are the same as those of a unit that
+passed in the requester build is not checked twice. No unit is such a unit
+today (see Results).
+
+The inputs of a unit are free in the proof, whereas in the build they come
+from the other units, so each proof holds for the unit in any surroundings.
+That is possible because synthesis lets no logic or constant cross a unit
+border. The check of the top module covers the reset register, its copies
+and the tie cells, with every unit a box whose pins are compared, so the
+unit proofs and the top proof together cover every cell of the netlist.
 
 ``make gls_<build>`` runs the netlist in the simulator with the ASAP7 RVT
 cell models, without timing, and with our own models of the register-file
@@ -225,62 +366,114 @@ four far sources into local memory. Responses, data, counters and the tag
 count are checked against the reference model in ``dv/model`` as in the RTL
 tests.
 
-Results on the netlists of ``make synth``.
+Results of ``make equiv_<build>_<unit>`` on the netlists of ``make synth``
+of the current RTL, with ``EQUIV_THREADS=2``, two or three jobs at a time on
+a shared machine.
 
 .. list-table::
    :header-rows: 1
 
-   * - Target
-     - Netlist
-     - Result
-     - Run time
-   * - ``equiv_requester``
-     - synthesized, RTL with the registered reset and flopped ports
-     - fails: not equivalent (exit 1), see below
-     - 55 min (checker 3,319 s of a 3,600 s budget, 9.8 GB peak)
-   * - ``equiv_bridge``
+   * - Unit
+     - ``equiv_requester``
+     - Run time, peak memory
+     - ``equiv_bridge``
+     - Run time, peak memory
+   * - ``atl_ingress``
+     - equivalent
+     - 33 s, 0.3 GB
+     - equivalent
+     - 57 s, 0.3 GB
+   * - ``atl_ort``
+     - equivalent
+     - 960 s, 1.4 GB
+     - not run
+     - none
+   * - ``atl_timeout``
+     - equivalent
+     - 179 s, 0.8 GB
+     - equivalent
+     - 412 s, 1.1 GB
+   * - ``atl_health``
+     - equivalent
+     - 459 s, 1.2 GB
+     - not run
+     - none
+   * - ``atl_rsp_match``
+     - equivalent
+     - 2 s, 0.1 GB
+     - equivalent
+     - 2 s, 0.1 GB
+   * - ``atl_rob``
+     - not run
      - none
      - not run
      - none
-   * - ``gls_requester``
-     - synthesized, final RTL
-     - both tests pass
-     - 15 min
-   * - ``gls_bridge``
-     - synthesized, final RTL
-     - both tests pass
-     - 32 min
+   * - ``atl_link``
+     - equivalent
+     - 5 s, 0.1 GB
+     - equivalent
+     - 14 s, 0.2 GB
+   * - ``atl_regs``
+     - equivalent
+     - 5 s, 0.1 GB
+     - equivalent
+     - 8 s, 0.1 GB
+   * - ``atl_completer``
+     - none
+     - none
+     - equivalent
+     - 188 s, 0.8 GB
+   * - top module (units as boxes)
+     - equivalent
+     - 2 s, 0.1 GB
+     - equivalent
+     - 2 s, 0.1 GB
 
-No routed netlist exists (see Layout), so neither target has been run on one.
-The run times were taken on a shared machine under heavy load and include
-compilation. The netlist simulation runs at about one to two clock cycles per
-second, which is why the traffic tests are short.
+The same checks ran earlier on the netlists of the RTL before its last
+changes (the register slice, the gated flop bank, the header field constants
+and the constant register fixes). There every requester unit but the reorder
+buffer passed, and in the bridge build the ingress, the table, the timeout
+engine, the health manager and the matcher passed. Both reorder buffers were
+stopped without a verdict, after 42 and 17 minutes, to free the machine for
+the current RTL, and the link, the registers and the completer of the bridge
+build were not run on that RTL.
 
-The requester run reported the same single difference as the run on the
-previous RTL, at ``wdata_in[63]`` of the first ``u_ort.u_ctx`` tile
-(``g_row[0].g_col[0]``) in the first cycle after reset, and listed 1,500
-registers of the RTL without a partner in the netlist. We replayed that cycle
-in the simulator on the RTL (read with ``ATL_SYNTH_MACROS``, with the cell and
-macro models) and on the netlist, with every input at 0 and ``rst_n`` low for
-four cycles. In the RTL the tile's write enable is 0 and its write data bit 63
-is X. That bit is address bit 63 of the ingress stage register ``s3.addr``,
-which has no reset and is loaded only when a request advances, from
-``s1.offset & addr_mask``. The mask keeps the bits below ``window_shift``,
-which is at most 63, so bit 63 of the mask is always 0 and the register can
-only ever load 0. Synthesis therefore gave it the power-up value 0 and
-replaced it by a tie cell, and in the netlist the pin is 0 from the start.
+``make gls_requester`` and ``make gls_bridge`` were last run on the flat
+netlists of the earlier synthesis, where both tests passed (15 and 32 min,
+at about one to two clock cycles per second). They have not been run on the
+netlists that keep the units.
 
-Neither side is wrong. The tile is not written while the two differ, and
-from the first allocation on both write 0. The check fails because, under
-``mode: reset``, it compares a register that the RTL leaves at an unknown
-power-up value with a constant that synthesis chose for it, and the 1,500
-registers without a partner are of the same kind. Two changes would let such
-a proof pass: synthesis could keep the power-up values (so every such
-register stays and pairs with its RTL twin), or the check could accept the
-power-up values that synthesis chose. Neither has been run. The same run also
-left 418,106 compare points undecided when its budget ran out, so a proof of
-the whole build within the budget is not in reach either way. The next step
-is a proof unit by unit from a netlist that keeps the unit hierarchy.
+A first run of the requester units, on a netlist synthesized before
+synthesis kept the power-up values of registers without a reset, found one
+difference. The ingress unit differed at bit 19
+of the write data of a tile of its send queue
+(``u_tx.u_queue.u_ram.g_macro.g_row[0].g_col[1]``) in the first cycle after
+reset, and the check named four registers of the RTL without a partner in
+the netlist: ``u_pipe.s2.addr[63]``, ``u_pipe.s3.addr[63]`` and
+``u_pipe.s3.code[3:2]``. We replayed that cycle in the simulator. The RTL of
+the requester build, started from X with every input at 0 and reset for eight
+cycles, shows the tile's write enable at 0 and that write data bit at X, and
+all four registers at X. The ingress unit netlist, with every input at 0 and
+reset for four cycles, drives the pin from a tie cell to 0. None of these
+registers has a reset, and each can only ever load 0: the address bits are
+masked by a window of at most 63 bits, and the error codes that the third
+stage can hold are all below 4. Synthesis therefore gave them the power-up
+value 0 and replaced them by a constant. The tile is not written while the two
+differ, so neither side is wrong, but a proof from reset compares
+a register that the RTL leaves at an unknown power-up value with the value
+that synthesis chose.
+
+We fixed this in synthesis rather than in the check. Synthesis now keeps the
+power-up value of every register without a reset, so the four registers stay
+in the netlist and pair with their RTL twins, at a cost of 880 cells, 210 registers and no area (the requester
+build went from 428,974 to 429,854 cells), and the ingress unit then passed.
+Resetting these registers, or dropping the bits that can only be 0, in the RTL
+would remove the cause.
+
+No routed netlist has been checked yet. A routed netlist holds tap, filler and
+decap cells, which have no pins and no Liberty model. The check drops them
+when the netlist holds any. We tried this on the register unit with such cells
+added, and it passed.
 
 Paths restructured for timing
 -----------------------------
@@ -367,8 +560,10 @@ buffer and the clock tree rather than at the full 1,200 ps.
 Remaining paths
 ---------------
 
-No path misses the clock in either build, by the layout estimate or by
-``report_checks``. The tightest paths by ``report_checks`` are listed below.
+The requester build meets the clock by the layout estimate and by
+``report_checks``. The bridge build misses it on one endpoint, in the
+completer's free-slot search, by both. No path between two units is among
+the worst in either build.
 
 .. list-table::
    :header-rows: 1
@@ -378,13 +573,29 @@ No path misses the clock in either build, by the layout estimate or by
      - End
      - Slack (ps)
    * - requester
-     - ``u_ingress.u_tx.head``
-     - ``u_ort.quarantined_count_q``
-     - +158.4
+     - ``u_rob/g_list[1].u_list.cand_token``
+     - ``u_rob/g_list[1].u_list.ready_any_q``
+     - +48.9
    * - bridge
-     - ``u_rob.g_list[0].u_list.cand_token``
-     - ``u_rob.g_token_bank[2].at_head_bank`` (the head flags of the reorder buffer's token banks)
-     - +93.8
+     - ``u_completer/u_slots.free_found``
+     - ``u_completer/u_slots.free_slot``
+     - -439.8
+   * - bridge, next endpoint
+     - ``u_completer/u_r_slice.port_q``
+     - ``u_completer/u_rd_done.g_plain.mem``
+     - +97.9
+
+The free-slot search of ``atl_completer_slots`` picks the lowest idle slot of
+256 that is not the held pick, as a loop over every slot that compares each
+index with ``free_slot``. With the hierarchy kept, synthesis builds it as a
+chain of about 70 and-or gates. On the RTL before the last completer
+changes it met the clock by 27 ps by the estimate and missed by 298.5 ps by
+``report_checks``; on the current RTL it misses by 239 ps and 439.8 ps. The
+flat netlist of the earlier RTL met the clock on this path by both. The change
+that removes it belongs in the RTL: search the idle slots in groups with
+registered group flags, as the reorder buffer's ready search does, or mask
+the held pick with a one-hot register instead of a compare in every step of
+the loop.
 
 Note that the ``report_checks`` figure moves by a few hundred picoseconds
 with the sizing of a few large nets. Before the timeout engine registered the
@@ -398,6 +609,142 @@ register it, with a way to catch a state change in the cycle between.
 
 ``rst_n`` has the full 1,200 ps input budget in the constraints, as any other
 input, although in the SoC it comes from a reset synchronizer flop.
+
+Port budgets of the units
+-------------------------
+
+Each unit is laid out alone, so its ports need delays of their own.
+``syn/unit_budgets.sdc`` holds them. Given the unit's module name, the clock
+of the port delays and the period, it sets the delays of every port of that
+unit. Every port gets a min delay of 0, and the max delays follow these
+rules. The figures of this section come from ``make synth`` on the current
+RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Max delay outside the unit
+   * - a port of the block (by name, for example ``axi.*`` of the ingress and
+       the reorder buffer, ``tl_*`` and ``lk_*`` of the link, ``apb_*`` of
+       the registers, ``m_axi.*`` of the completer)
+     - 40% of the period, as in ``syn/atl.sdc``
+   * - ``rst_n`` and ``port_en``, from the reset register of the top
+     - 20%, because the top sends them from flops
+   * - a port between two units
+     - 50%, so the driver's output delay and the receiver's input delay add
+       up to one period
+   * - a port of an interface in the table of uneven splits
+     - the split given there, the same row for both sides
+
+``make synth`` checks the port names of the block against the netlist. A
+unit port that the list names must reach a port of the block, and every unit
+port that reaches one must be named, except the completer's ``m_axi.buser``
+and ``m_axi.ruser``, which the bridge top ties to 0. No unit output drives
+both a port of the block and another unit.
+
+The splits come from timing each unit netlist alone at the slow corner.
+For every port we measure the unit's own share of a path: from the clock edge
+to an output, or from an input to the register that captures it, with its
+setup. Nets of more than 64 readers count as ideal there, because synthesis
+leaves their buffer trees to the layout. A crossing then takes the latest
+arrival at the driver's port and the latest need behind the receiver's port,
+each followed through any unit that passes the signal straight on, with 200
+ps added to every such path through a unit. The layout needs that room: hold
+repair pads a path through a unit to at least the spread of the clock tree,
+because every port has a min delay of 0. A crossing that no path through a
+unit touches is split 50/50 where both sides fit, and otherwise so that both
+sides keep the same margin, in steps of 5%. A crossing on a path through a
+unit is split at the middle of its window, between the latest arrival and the
+latest time that leaves the rest of the path its delay, to 0.5%. From one
+crossing to the next the window moves by at least the delay of the unit
+between them, so every unit on such a path keeps its delay and the room
+between its input and output delays. Paths straight through a unit are what
+make most splits uneven, because under 50/50 such a path gets no time at
+all. The longest of them are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst path through the unit
+     - Delay, requester (ps)
+     - Delay, bridge (ps)
+   * - ``atl_ort``
+     - ``rsp.evt_tag`` to ``log_lost`` (the table answers a tag in the same
+       cycle)
+     - 1,522
+     - 1,502
+   * - ``atl_health``
+     - ``lookup1.dest`` to ``lookup1.state``, ``hcmd.rd_dest`` to
+       ``hcmd.rd_strikes``
+     - 943
+     - 1,019
+   * - ``atl_timeout``
+     - ``tagstate.live`` to ``abort_rd.valid`` and ``abort_wr.valid``
+     - 553
+     - 517
+   * - ``atl_ingress``
+     - ``rob.rsv_avail`` to ``rob.append_token``
+     - 452
+     - 400
+   * - ``atl_link``
+     - ``req_data.beats_m1`` or ``cpl_data.beats_m1`` to ``req_data.ready``
+     - 160
+     - 251
+   * - ``atl_rsp_match``
+     - ``rsp.ctx_steal`` to ``rsp.ctx_rd_en``
+     - 234
+     - 227
+   * - ``atl_completer``
+     - ``inb.hdr`` to ``inb.ready``
+     - none
+     - 227
+
+The table of uneven splits holds 103 interfaces of the 196 in the requester
+build and 219 in the bridge build. Each row gives the driver's share, which is
+the receiver's input delay, and its reason. In 7 rows the driver sends from
+flops into deep logic at the receiver, for example ``cfg`` from the registers
+into the ingress aperture subtract (10/90). In one row the driver's logic is
+deep and the receiver registers the signal (the completer's event pulses,
+77/23). The other 95 rows lie on paths through a unit or end at a port that
+such a path reaches, such as the table's same-cycle answer to
+``tx.req_tag`` on its way from the ingress to the reorder buffer, or the send
+handshake between the link, the ingress and the table. The splits fit both
+builds.
+
+The crossings with the least room are the configuration into the
+completer's local address add (113 ps at the registers and 2,627 ps in the completer, 2,740 ps
+together), the inbound header into the same add (2,720 ps), both in the
+bridge build, the configuration into the ingress aperture check (2,570 ps in
+the requester build) and the completer's event pulses into the counters of
+the registers (2,525 ps). The first two leave 260 ps to 280 ps for the wire
+between the two units, which the layout may not meet. No crossing misses the
+period at synthesis. ``make synth`` writes the crossings of each build with
+both shares to ``build/synth/<build>/crossings.txt``.
+
+``make synth`` times every unit netlist alone under these budgets and writes
+the worst and total negative slack of each unit to
+``build/synth/<build>/budgets.txt``. Every unit of both builds meets its
+budgets except the completer. Its one failing path is the free-slot search
+inside the unit (see Remaining paths), not a port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Worst slack under the budgets, requester (ps)
+     - Worst slack under the budgets, bridge (ps)
+   * - ``atl_ingress``, ``atl_ort``, ``atl_timeout``, ``atl_health``,
+       ``atl_rsp_match``, ``atl_rob``, ``atl_link``, ``atl_regs``
+     - no negative slack
+     - no negative slack
+   * - ``atl_completer``
+     - none
+     - -260.1 (``u_slots.free_slot``)
+
+These figures take ideal clocks and no wires between the units. The layout
+of each unit is what signs its budgets off.
 
 Layout
 ------
@@ -709,13 +1056,12 @@ layout was extracted, so there are no sign-off figures at either corner.
 What was run and what was not
 -----------------------------
 
-Synthesis and timing of both builds at the slow corner were run with
-``make synth`` on the current RTL, and the figures above come from that run.
-The layout of the requester build was run twice on the current RTL, to global
-routing and to detailed routing, and missed both times. The bridge build was
-not laid out on the current RTL. No routed netlist exists, so neither the
-equivalence check nor the netlist simulation has been run on one.
-``make equiv_requester`` was run on the synthesized netlist and ended with the
-difference explained above, and ``make equiv_bridge`` was not run. The
-netlist simulation of both synthesized netlists is given in the section on
-equivalence and netlist simulation.
+Synthesis with the units kept, the timing of the whole netlist and of each
+unit under its budgets, and the unit references were run with ``make synth``
+on both builds, and the figures above come from that run. ``make equiv`` was
+run on the synthesized unit netlists of both builds, with the results given in
+the section on equivalence. The layouts of the whole requester build described
+under Layout were run on the earlier flat netlist and missed twice. No routed
+unit netlist had been written when these figures were taken, so neither the
+equivalence check nor the netlist simulation has been run on one, and the
+netlist simulation has not been run on the netlists that keep the units.
