@@ -115,17 +115,17 @@ gls: $(addprefix gls_,$(BUILDS))
 # a unit that passed in the requester build is not checked twice.
 EQUIV_PARTS_requester = $(UNITS_requester) $(TOP_requester)
 EQUIV_PARTS_bridge = $(UNITS_bridge) $(TOP_bridge)
-unit_netlist = $(if $(findstring %,$(NETLIST_$(1))),$(if $(filter $(2),$(TOP_$(1))),$(BUILD)/synth/$(1)/units/$(2).v,$(subst %,$(2),$(NETLIST_$(1)))),$(BUILD)/eqcheck/$(1)/netlist/units/$(2).v)
+unit_netlist = $(if $(findstring %,$(NETLIST_$(1))),$(if $(filter $(2),$(TOP_$(1))),$(BUILD)/synth/$(1)/units/$(2).v,$(subst %,$(2),$(NETLIST_$(1)))),$(BUILD)/equiv/$(1)/netlist/units/$(2).v)
 
 $(addprefix equiv_,$(BUILDS)): equiv_%:
-	@rm -rf $(BUILD)/eqcheck/$*; mkdir -p $(BUILD)/eqcheck/$*
+	@rm -rf $(BUILD)/equiv/$*; mkdir -p $(BUILD)/equiv/$*
 	$(if $(findstring %,$(NETLIST_$*)),,$(PYTHON) syn/netlist_units.py $(NETLIST_$*) --top $(TOP_$*) \
-	  --units $(subst $(space),$(comma),$(UNITS_$*)) --out $(BUILD)/eqcheck/$*/netlist \
+	  --units $(subst $(space),$(comma),$(UNITS_$*)) --out $(BUILD)/equiv/$*/netlist \
 	  $(addprefix --lib ,$(ASAP7_SS_LIBS)) $(addprefix --macro-lib ,$(ATL_MACRO_LIBS)))
 	@$(MAKE) --no-print-directory -k $(addprefix equiv_$*_,$(EQUIV_PARTS_$*)) || true
 	@echo "equivalence of the $* build, unit by unit:"; failed=0; \
 	  for unit in $(EQUIV_PARTS_$*); do \
-	    result=$(BUILD)/eqcheck/$*/$$unit/result.txt; \
+	    result=$(BUILD)/equiv/$*/$$unit/result.txt; \
 	    if [ -f $$result ]; then cat $$result; else echo "$$unit not run"; fi; \
 	    grep -q ' exit 0,\| as in ' $$result 2>/dev/null || failed=1; \
 	  done; exit $$failed
@@ -133,17 +133,17 @@ $(addprefix equiv_,$(BUILDS)): equiv_%:
 define equiv_unit_rule
 .PHONY: equiv_$(1)_$(2)
 equiv_$(1)_$(2):
-	@if [ "$(1)" = bridge ] && [ -f $(BUILD)/eqcheck/requester/$(2)/passed ] && \
-	  cmp -s $(call unit_netlist,$(1),$(2)) $(BUILD)/eqcheck/requester/$(2)/in/net.v && \
-	  cmp -s $(BUILD)/synth/$(1)/reference/$(2).v $(BUILD)/eqcheck/requester/$(2)/in/ref.v && \
-	  (cd $(BUILD)/eqcheck/requester/$(2) && sha256sum --quiet -c passed); then \
-	  mkdir -p $(BUILD)/eqcheck/$(1)/$(2); \
-	  echo "$(2) as in the requester build, proved there" | tee $(BUILD)/eqcheck/$(1)/$(2)/result.txt; \
+	@if [ "$(1)" = bridge ] && [ -f $(BUILD)/equiv/requester/$(2)/passed ] && \
+	  cmp -s $(call unit_netlist,$(1),$(2)) $(BUILD)/equiv/requester/$(2)/in/net.v && \
+	  cmp -s $(BUILD)/synth/$(1)/reference/$(2).v $(BUILD)/equiv/requester/$(2)/in/ref.v && \
+	  (cd $(BUILD)/equiv/requester/$(2) && sha256sum --quiet -c passed); then \
+	  mkdir -p $(BUILD)/equiv/$(1)/$(2); \
+	  echo "$(2) as in the requester build, proved there" | tee $(BUILD)/equiv/$(1)/$(2)/result.txt; \
 	else $(MAKE) --no-print-directory equiv_run_$(1)_$(2); fi
 
 .PHONY: equiv_run_$(1)_$(2)
 equiv_run_$(1)_$(2):
-	$$(call unit_equivalence,$(2),$(call unit_netlist,$(1),$(2)),$(BUILD)/synth/$(1)/reference,$(BUILD)/eqcheck/$(1)/$(2))
+	$$(call unit_equivalence,$(2),$(call unit_netlist,$(1),$(2)),$(BUILD)/synth/$(1)/reference,$(BUILD)/equiv/$(1)/$(2))
 endef
 $(foreach build,$(BUILDS),$(foreach unit,$(EQUIV_PARTS_$(build)),$(eval $(call equiv_unit_rule,$(build),$(unit)))))
 
