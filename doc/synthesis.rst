@@ -386,8 +386,8 @@ a shared machine.
    * - ``atl_ort``
      - equivalent
      - 960 s, 1.4 GB
-     - not run
-     - none
+     - equivalent
+     - 826 s, 1.3 GB
    * - ``atl_timeout``
      - equivalent
      - 179 s, 0.8 GB
@@ -396,16 +396,16 @@ a shared machine.
    * - ``atl_health``
      - equivalent
      - 459 s, 1.2 GB
-     - not run
-     - none
+     - equivalent
+     - 579 s, 1.0 GB
    * - ``atl_rsp_match``
      - equivalent
      - 2 s, 0.1 GB
      - equivalent
      - 2 s, 0.1 GB
    * - ``atl_rob``
-     - not run
-     - none
+     - fails: no answer within the budget (2,824 s of its 3,600 s share)
+     - 2,825 s, 2.6 GB
      - not run
      - none
    * - ``atl_link``
@@ -428,6 +428,23 @@ a shared machine.
      - 2 s, 0.1 GB
      - equivalent
      - 2 s, 0.1 GB
+
+Every unit of both builds and both top modules passed except the reorder
+buffer. In the requester build its check ended without an answer (exit 2)
+after 2,824 s, having found no relation between the registers of the two
+sides and no difference. The check names two possible reasons. The reset
+leaves registers of the reorder buffer without a value, and the reference
+holds X, which under our settings the netlist must match for every value.
+Its reference lists three places with X: an index past the end and two
+constants, among them the read data of the output stage
+(``u_rd.u_out.out_data``). Synthesis also warns of reads past the end of the
+576-entry arrays ``at_head_q``, ``done_q``, ``prio_q``, ``code_q`` and
+``reserve_q`` of ``atl_rob``, which the simulator gives as X and the netlist
+as any value. Letting the check accept the power-up values that synthesis
+chose, or any value for an X of the RTL, might let it pass, but both say less,
+so we did not use them. The fix we would try first is in the RTL: keep every
+index of these arrays within the array. The reorder buffer of the bridge
+build was not run, for lack of time.
 
 The same checks ran earlier on the netlists of the RTL before its last
 changes (the register slice, the gated flop bank, the header field constants
@@ -590,12 +607,12 @@ The free-slot search of ``atl_completer_slots`` picks the lowest idle slot of
 index with ``free_slot``. With the hierarchy kept, synthesis builds it as a
 chain of about 70 and-or gates. On the RTL before the last completer
 changes it met the clock by 27 ps by the estimate and missed by 298.5 ps by
-``report_checks``; on the current RTL it misses by 239 ps and 439.8 ps. The
+``report_checks``. On the current RTL it misses by 239 ps and 439.8 ps. The
 flat netlist of the earlier RTL met the clock on this path by both. The change
-that removes it belongs in the RTL: search the idle slots in groups with
-registered group flags, as the reorder buffer's ready search does, or mask
-the held pick with a one-hot register instead of a compare in every step of
-the loop.
+that removes it belongs in the RTL. The search can take the idle slots in
+groups with registered group flags, as the reorder buffer's ready search
+does, or mask the held pick with a one-hot register instead of a compare in
+every step of the loop.
 
 Note that the ``report_checks`` figure moves by a few hundred picoseconds
 with the sizing of a few large nets. Before the timeout engine registered the
@@ -1058,10 +1075,13 @@ What was run and what was not
 
 Synthesis with the units kept, the timing of the whole netlist and of each
 unit under its budgets, and the unit references were run with ``make synth``
-on both builds, and the figures above come from that run. ``make equiv`` was
-run on the synthesized unit netlists of both builds, with the results given in
-the section on equivalence. The layouts of the whole requester build described
-under Layout were run on the earlier flat netlist and missed twice. No routed
-unit netlist had been written when these figures were taken, so neither the
-equivalence check nor the netlist simulation has been run on one, and the
-netlist simulation has not been run on the netlists that keep the units.
+on both builds of the current RTL, and the figures above come from that run.
+The equivalence check was run unit by unit on the synthesized netlists of
+both builds of the current RTL. Every unit and both top modules passed,
+except the reorder buffer, whose check gave no answer in the requester build
+and was not run in the bridge build. The layouts of the whole requester build
+described under Layout were run on the earlier flat netlist and missed twice.
+No routed unit netlist had been written when these figures were taken, so
+neither the equivalence check nor the netlist simulation has been run on one,
+and the netlist simulation has not been run on the netlists that keep the
+units.
