@@ -20,6 +20,11 @@ CHECKERS_requester := -f rtl/atl_checkers.f
 CHECKERS_bridge := -f rtl/atl_checkers.f -f rtl/atl_checkers_bridge.f
 LINT_WAIVERS := rtl/lint.vlt
 
+# Units kept as modules in the synthesized netlist, each laid out and proved
+# alone; the top module holds the reset register and nothing else
+UNITS_requester := atl_ingress atl_ort atl_timeout atl_health atl_rsp_match atl_rob atl_link atl_regs
+UNITS_bridge := $(UNITS_requester) atl_completer
+
 # Simulator, synthesis and layout commands
 include $(ROOT)/tools/flow.mk
 
@@ -49,9 +54,25 @@ $(addprefix elab_,$(BUILDS)): elab_%:
 # Full-size synthesis and timing of each build
 .PHONY: synth $(addprefix synth_,$(BUILDS))
 synth: $(addprefix synth_,$(BUILDS))
+	@echo "units of the two builds, netlist against netlist:"
+	@$(PYTHON) syn/netlist_units.py --compare $(BUILD)/synth/requester/units $(BUILD)/synth/bridge/units
 
+# Each unit module is also written alone to units/<unit>.v, and the check fails
+# on logic outside the top and the units
 $(addprefix synth_,$(BUILDS)): synth_%:
-	$(call synth,$(TOP_$*),$(FLIST_$*),$(BUILD)/synth/$*)
+	$(call synth,$(TOP_$*),$(FLIST_$*),$(BUILD)/synth/$*,$(UNITS_$*))
+	$(PYTHON) syn/netlist_units.py $(BUILD)/synth/$*/$(TOP_$*).v --top $(TOP_$*) \
+	  --units $(subst $(space),$(comma),$(UNITS_$*)) --out $(BUILD)/synth/$* --block-ports syn/unit_budgets.sdc \
+	  $(addprefix --lib ,$(ASAP7_SS_LIBS)) $(addprefix --macro-lib ,$(ATL_MACRO_LIBS))
+	$(call unit_timing,$(UNITS_$*),$(BUILD)/synth/$*/units,$(BUILD)/synth/$*/timing,$(ROOT)/syn/unit_budgets.sdc)
+	$(PYTHON) syn/unit_budgets.py $(BUILD)/synth/$*/unit_nets.tsv $(BUILD)/synth/$*/timing \
+	  --tsv $(BUILD)/synth/$*/crossings.tsv > $(BUILD)/synth/$*/crossings.txt
+	@echo "units timed alone under the budgets of syn/unit_budgets.sdc (worst and total slack, ps):"
+	@for unit in $(UNITS_$*); do \
+	  echo "$$unit $$(awk '/^wns/ {w = $$2} /^tns/ {t = $$2} END {print w, t}' $(BUILD)/synth/$*/timing/$$unit.budget.rpt)"; \
+	done | tee $(BUILD)/synth/$*/budgets.txt
+	@mkdir -p $(BUILD)/synth/$*/reference; $(foreach unit,$(UNITS_$*),$(call unit_reference,$(unit),$(FLIST_$*),$(BUILD)/synth/$*/reference,$(PARAMS_$*_$(unit))))
+	@$(call unit_reference,$(TOP_$*),$(FLIST_$*),$(BUILD)/synth/$*/reference,,$(UNITS_$*))
 
 # Layout of each build from its synthesized netlist, outside CI, then the
 # routed netlist checked against the RTL and simulated. The routed netlist of
@@ -70,18 +91,61 @@ $(addprefix pnr_,$(BUILDS)): pnr_%: synth_%
 	$(MAKE) --no-print-directory equiv_$* NETLIST_$*=$(PNR_NETLIST_$*)
 	$(MAKE) --no-print-directory gls_$* NETLIST_$*=$(PNR_NETLIST_$*)
 
-# Netlist sign-off of each build: equivalence with the RTL, then the netlist
-# simulated from X through reset and traffic. Both take the netlist of make
-# synth unless NETLIST_<build> names another, such as the routed one.
+# Netlist sign-off of each build: equivalence with the RTL, unit by unit, then
+# the netlist simulated from X through reset and traffic. NETLIST_<build> is
+# the whole netlist of make synth unless set to another, such as a routed one.
+# For the equivalence check it may instead be a path with % in place of the
+# unit, one netlist a unit (build/pnr/<build>/%/%.v for the unit layouts).
 NETLIST_requester ?= $(BUILD)/synth/requester/$(TOP_requester).v
 NETLIST_bridge ?= $(BUILD)/synth/bridge/$(TOP_bridge).v
+
+# Parameters that a build gives a unit, for the unit's reference
+PARAMS_requester_atl_link := HAS_COMPLETER=0
+PARAMS_bridge_atl_link := HAS_COMPLETER=1
 
 .PHONY: equiv gls $(addprefix equiv_,$(BUILDS)) $(addprefix gls_,$(BUILDS))
 equiv: $(addprefix equiv_,$(BUILDS))
 gls: $(addprefix gls_,$(BUILDS))
 
+# A whole netlist is first split into its units. The top module is checked
+# too, with the units as boxes; where NETLIST_<build> names one netlist a
+# unit, the top module comes from make synth, as the layout keeps it. Every
+# unit is checked even after a failure, and the build passes only if each one
+# passed. A unit of the bridge build whose netlist and reference are those of
+# a unit that passed in the requester build is not checked twice.
+EQUIV_PARTS_requester = $(UNITS_requester) $(TOP_requester)
+EQUIV_PARTS_bridge = $(UNITS_bridge) $(TOP_bridge)
+unit_netlist = $(if $(findstring %,$(NETLIST_$(1))),$(if $(filter $(2),$(TOP_$(1))),$(BUILD)/synth/$(1)/units/$(2).v,$(subst %,$(2),$(NETLIST_$(1)))),$(BUILD)/equiv/$(1)/netlist/units/$(2).v)
+
 $(addprefix equiv_,$(BUILDS)): equiv_%:
-	$(call equivalence,$*,$(TOP_$*),$(NETLIST_$*))
+	@rm -rf $(BUILD)/equiv/$*; mkdir -p $(BUILD)/equiv/$*
+	$(if $(findstring %,$(NETLIST_$*)),,$(PYTHON) syn/netlist_units.py $(NETLIST_$*) --top $(TOP_$*) \
+	  --units $(subst $(space),$(comma),$(UNITS_$*)) --out $(BUILD)/equiv/$*/netlist \
+	  $(addprefix --lib ,$(ASAP7_SS_LIBS)) $(addprefix --macro-lib ,$(ATL_MACRO_LIBS)))
+	@$(MAKE) --no-print-directory -k $(addprefix equiv_$*_,$(EQUIV_PARTS_$*)) || true
+	@echo "equivalence of the $* build, unit by unit:"; failed=0; \
+	  for unit in $(EQUIV_PARTS_$*); do \
+	    result=$(BUILD)/equiv/$*/$$unit/result.txt; \
+	    if [ -f $$result ]; then cat $$result; else echo "$$unit not run"; fi; \
+	    grep -q ' exit 0,\| as in ' $$result 2>/dev/null || failed=1; \
+	  done; exit $$failed
+
+define equiv_unit_rule
+.PHONY: equiv_$(1)_$(2)
+equiv_$(1)_$(2):
+	@if [ "$(1)" = bridge ] && [ -f $(BUILD)/equiv/requester/$(2)/passed ] && \
+	  cmp -s $(call unit_netlist,$(1),$(2)) $(BUILD)/equiv/requester/$(2)/in/net.v && \
+	  cmp -s $(BUILD)/synth/$(1)/reference/$(2).v $(BUILD)/equiv/requester/$(2)/in/ref.v && \
+	  (cd $(BUILD)/equiv/requester/$(2) && sha256sum --quiet -c passed); then \
+	  mkdir -p $(BUILD)/equiv/$(1)/$(2); \
+	  echo "$(2) as in the requester build, proved there" | tee $(BUILD)/equiv/$(1)/$(2)/result.txt; \
+	else $(MAKE) --no-print-directory equiv_run_$(1)_$(2); fi
+
+.PHONY: equiv_run_$(1)_$(2)
+equiv_run_$(1)_$(2):
+	$$(call unit_equivalence,$(2),$(call unit_netlist,$(1),$(2)),$(BUILD)/synth/$(1)/reference,$(BUILD)/equiv/$(1)/$(2))
+endef
+$(foreach build,$(BUILDS),$(foreach unit,$(EQUIV_PARTS_$(build)),$(eval $(call equiv_unit_rule,$(build),$(unit)))))
 
 $(addprefix gls_,$(BUILDS)): gls_%:
 	$(call netlist_sim,gls_$*,$(TOP_$*),$(NETLIST_$*))
@@ -105,6 +169,7 @@ COCOTB_ENV = PYGPI_PYTHON_BIN="$(shell cocotb-config --python-bin)" \
 
 empty :=
 space := $(empty) $(empty)
+comma := ,
 cocotb_results = $(BUILD)/cocotb/$(1)/results.xml
 cocotb_pythonpath = $(subst $(space),:,$(abspath $(1))):$(ROOT)/dv$(if $(PYTHONPATH),:$(PYTHONPATH))
 

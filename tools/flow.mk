@@ -50,19 +50,28 @@ endef
 # Full-size synthesis at the slow corner
 include $(ROOT)/syn/asap7.mk
 
-# $(call synth,TOP,FILELIST,OUTDIR); the summary notes of the run are kept in
-# OUTDIR/summary.txt beside the reports
+# $(call synth,TOP,FILELIST,OUTDIR,UNITS) keeps the modules named in UNITS; the
+# summary notes of the run are kept in OUTDIR/summary.txt beside the reports
 define synth
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "no ASAP7 platform at '$(ASAP7_DIR)': set FLOW_HOME"; exit 1; }
 	@mkdir -p $(3); rm -f $(3)/run.json
 	$(GATESYN) --run-record $(3)/run.json $(ROOT)/tools/synth.tcl $(1) $(2) $(ROOT)/syn/atl.sdc $(3) $(JOBS) \
-	  $(ASAP7_SS_LIBS) -- $(ATL_MACRO_LIBS) > $(3)/synth.log 2>&1 || { tail -20 $(3)/synth.log; exit 1; }
+	  $(subst $(space),$(comma),$(strip $(4))) $(ASAP7_SS_LIBS) -- $(ATL_MACRO_LIBS) > $(3)/synth.log 2>&1 || { tail -20 $(3)/synth.log; exit 1; }
 	@grep -h 'FLOW-040\|FLOW-042\|FLOW-046' $(3)/synth.log | tee $(3)/summary.txt
 	@cat $(3)/results.rpt $(3)/worst_ends.rpt >> $(3)/summary.txt
 	@cat $(3)/results.rpt
 	@grep -qx 'no path is found' $(3)/io_paths.rpt || \
 	  { echo "paths from input ports to output ports in $(1):"; cat $(3)/io_paths.rpt; exit 1; }
 	@echo "no path from an input port to an output port in $(1)"
+endef
+
+# $(call unit_timing,UNITS,UNITDIR,OUTDIR,SDC) times each unit netlist of UNITDIR
+# alone under the port budgets of SDC, several at once
+define unit_timing
+	@mkdir -p $(3)
+	@printf '%s\n' $(1) | xargs -P $(JOBS) -I UNIT sh -c '$(GATESYN) $(ROOT)/tools/unit_timing.tcl UNIT \
+	  $(2)/UNIT.v $(4) $(3) $(ASAP7_SS_LIBS) $(ATL_MACRO_LIBS) > $(3)/UNIT.log 2>&1 || \
+	  { echo "timing of UNIT failed"; tail -5 $(3)/UNIT.log; exit 255; }'
 endef
 
 # Options that start MODULE from random values for the random-start runs

@@ -1,8 +1,9 @@
 # gatesyn script: one build at full size, macros mapped, slow corner
-#   gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS LIB.. -- MACRO_LIB..
+#   gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS UNITS LIB.. -- MACRO_LIB..
 
-lassign $argv top file_list sdc_file out_dir threads
-set rest [lrange $argv 5 end]
+lassign $argv top file_list sdc_file out_dir threads units
+set units [split $units ,]
+set rest [lrange $argv 6 end]
 set split [lsearch -exact $rest --]
 set cell_libs [lrange $rest 0 [expr {$split - 1}]]
 set macro_libs [lrange $rest [expr {$split + 1}] end]
@@ -35,20 +36,23 @@ foreach lib $macro_libs {
 
 read_rtl -top $top -define ATL_SYNTH_MACROS -ignore_assertions {*}[read_file_list $file_list]
 
-# Registers keep the polarity of the RTL, so equivalence checks can pair them
-set_design_rules -same_polarity
+# Units stay modules with the ports of the RTL, so each can be laid out and
+# proved alone. Every other module, the core wrapper and the reset included,
+# is flattened into its parent.
+set_keep_hierarchy -in_place {*}$units
+
+# Registers keep the polarity of the RTL, so equivalence checks can pair them.
+# Registers without a reset also keep their power-up value: otherwise a stage
+# register that can only ever load 0 (s3.addr[63] of the ingress pipeline) is
+# tied to 0, and a unit proof from reset sees it differ from the RTL, whose
+# register may power up as 1, at a macro's write data pin.
+set_design_rules -same_polarity -keep_power_up 4
 
 read_sdc $sdc_file
 
-# Inner stages guide the equivalence check and leave the netlist as it is
-file delete -force $out_dir/stages
-synthesize -effort medium -stages $out_dir/stages
+synthesize -effort medium
 
 write_netlist $out_dir/$top.v
-
-# Reference for the equivalence check, read with the same defines, macros
-# kept as boxes
-write_reference -findings $out_dir/ref.findings $out_dir/ref.v
 
 # Reports
 report_results > $out_dir/results.rpt
