@@ -53,22 +53,48 @@ synth: $(addprefix synth_,$(BUILDS))
 $(addprefix synth_,$(BUILDS)): synth_%:
 	$(call synth,$(TOP_$*),$(FLIST_$*),$(BUILD)/synth/$*)
 
-# Layout of each build from its synthesized netlist, outside CI, then the
-# routed netlist checked against the RTL and simulated. The routed netlist of
-# a build is PNR_NETLIST_<build>. layout_<build> runs the layout alone on the
-# netlist that synthesis left.
-.PHONY: pnr $(addprefix pnr_,$(BUILDS)) $(addprefix layout_,$(BUILDS))
-pnr: $(addprefix pnr_,$(BUILDS))
+# Layout unit by unit, outside CI
+#
+# Each unit of a build is laid out alone from its own netlist of the
+# hierarchical synthesis, with one config and one set of constraints in
+# syn/pnr. A unit whose netlist is the same in both builds (PNR_SHARED_UNITS)
+# is laid out once, with the requester build, and the bridge target checks
+# that the two netlists are the same before it takes that layout. make pnr
+# runs PNR_JOBS layouts side by side and prints the figures of every unit.
+UNITS := atl_ingress atl_ort atl_timeout atl_health atl_rsp_match atl_rob atl_link atl_regs
+UNITS_requester := $(UNITS)
+UNITS_bridge := $(UNITS) atl_completer
+PNR_SHARED_UNITS ?=
+PNR_JOBS ?= 3
 
-$(foreach build,$(BUILDS),$(eval PNR_NETLIST_$(build) := $(BUILD)/pnr/$(build)/$(TOP_$(build)).v))
+UNIT_NETLIST_DIR_requester ?= $(BUILD)/synth/requester/units
+UNIT_NETLIST_DIR_bridge ?= $(BUILD)/synth/bridge/units
+unit_netlist = $(UNIT_NETLIST_DIR_$(1))/$(2).v
+PNR_DIR = $(BUILD)/pnr/$(1)/$(2)
 
-$(addprefix layout_,$(BUILDS)): layout_%:
-	$(call pnr,$*,$(TOP_$*),$(BUILD)/synth/$*/$(TOP_$*).v,$(BUILD)/pnr/$*)
+PNR_LAYOUTS := $(foreach build,$(BUILDS),$(foreach unit,$(UNITS_$(build)),layout_$(build)_$(unit)))
+PNR_OWN_LAYOUTS := $(filter-out $(addprefix layout_bridge_,$(PNR_SHARED_UNITS)),$(PNR_LAYOUTS))
+PNR_TABLE_ROWS := $(foreach build,$(BUILDS),$(foreach unit,$(UNITS_$(build)),$(build):$(unit):$(call PNR_DIR,$(build),$(unit))))
 
-$(addprefix pnr_,$(BUILDS)): pnr_%: synth_%
-	$(MAKE) --no-print-directory layout_$*
-	$(MAKE) --no-print-directory equiv_$* NETLIST_$*=$(PNR_NETLIST_$*)
-	$(MAKE) --no-print-directory gls_$* NETLIST_$*=$(PNR_NETLIST_$*)
+.PHONY: pnr pnr_table $(PNR_LAYOUTS)
+pnr: synth
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_LAYOUTS) || true
+	@$(MAKE) --no-print-directory pnr_table
+
+pnr_table:
+	$(PYTHON) syn/pnr/pnr_report.py table $(PNR_TABLE_ROWS)
+
+$(filter layout_requester_%,$(PNR_OWN_LAYOUTS)): layout_requester_%:
+	$(call pnr_unit,requester,$*,$(call unit_netlist,requester,$*),$(call PNR_DIR,requester,$*))
+
+$(filter layout_bridge_%,$(PNR_OWN_LAYOUTS)): layout_bridge_%:
+	$(call pnr_unit,bridge,$*,$(call unit_netlist,bridge,$*),$(call PNR_DIR,bridge,$*))
+
+$(addprefix layout_bridge_,$(PNR_SHARED_UNITS)): layout_bridge_%: layout_requester_%
+	cmp $(call unit_netlist,requester,$*) $(call unit_netlist,bridge,$*)
+	rm -rf $(call PNR_DIR,bridge,$*); mkdir -p $(call PNR_DIR,bridge,$*)
+	cp $(call PNR_DIR,requester,$*)/$*.v $(call PNR_DIR,requester,$*)/summary.txt $(call PNR_DIR,bridge,$*)/
+	echo "$(call PNR_DIR,requester,$*)" > $(call PNR_DIR,bridge,$*)/shared_with
 
 # Netlist sign-off of each build: equivalence with the RTL, then the netlist
 # simulated from X through reset and traffic. Both take the netlist of make

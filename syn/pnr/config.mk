@@ -1,7 +1,7 @@
-# Ashtabula-TL layout on ASAP7, one config for both builds
+# Ashtabula-TL layout on ASAP7, one unit at a time
 #
-# The pnr target gives DESIGN_NAME, DESIGN_NICKNAME and SYNTH_NETLIST_FILES
-# (the synthesized netlist of the build) on the command line.
+# The layout targets give DESIGN_NAME (the unit's module), DESIGN_NICKNAME
+# (the build) and SYNTH_NETLIST_FILES (the unit's netlist) on the command line.
 
 PNR_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 
@@ -26,26 +26,25 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Per-unit settings
+#
+# A setting X takes X_<unit> where the unit has one and the default below
+# otherwise.
+unit_setting = $(if $(filter undefined,$(origin $(1)_$(DESIGN_NAME))),$(2),$($(1)_$(DESIGN_NAME)))
+
 # Floorplan
 #
-# A sparse core leaves the rows room for hold buffers. The macros block M1 to
-# M4 and have their pins on one side, so the halo keeps a channel of cells
-# and wires in front of those pins. The macros line the core edges, so the
-# margin leaves the wide port buses a ring outside them to spread along
-# before they cross the macro band.
-export CORE_UTILIZATION ?= 30
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 10
-export MACRO_PLACE_HALO ?= 4 4
+# Cells fill the default core to 40%, which leaves the rows room for hold
+# buffers. Units with many macros get a sparser core, because the macros
+# block M1 to M4 and the cells between them need the channels. The halo keeps
+# a channel of cells and wires in front of the macro pins.
+export CORE_UTILIZATION = $(call unit_setting,CORE_UTILIZATION,40)
+export CORE_ASPECT_RATIO = $(call unit_setting,CORE_ASPECT_RATIO,1)
+export CORE_MARGIN = $(call unit_setting,CORE_MARGIN,2)
+export MACRO_PLACE_HALO = $(call unit_setting,MACRO_PLACE_HALO,4 4)
 
 # Placement
-#
-# A wide select crowds its wires into an area about 40 um square, and a lower
-# density alone did not clear the overflow there. Global placement swells the
-# cells of crowded areas until the busiest 1% of the routing grid is at 70%
-# of its capacity.
-export PLACE_DENSITY ?= 0.55
-export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT ?= 2
-export GLOBAL_PLACEMENT_ARGS ?= -routability_target_rc_metric 0.7 -routability_max_inflation_ratio 5
+export PLACE_DENSITY = $(call unit_setting,PLACE_DENSITY,0.60)
+export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = $(call unit_setting,CELL_PAD_IN_SITES_GLOBAL_PLACEMENT,1)
 
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl

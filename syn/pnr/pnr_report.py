@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Print the sign-off figures of one layout and fail unless it passes."""
+"""Sign-off figures of the unit layouts; fails unless every layout passes."""
 
 import argparse
 import json
@@ -101,47 +101,58 @@ def metric(path, key):
     return value
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("reports", type=Path, help="the flow's reports folder of the build")
-    parser.add_argument("logs", type=Path, help="the flow's logs folder of the build")
-    args = parser.parse_args()
+def figures(folder, unit):
+    """Read the sign-off figures of one unit's layout from its flow folders."""
+    reports = folder / "reports" / "asap7" / unit / "base"
+    logs = folder / "logs" / "asap7" / unit / "base"
+    values = {}
+    failures = []
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            slack = worst_slack(reports / f"atl_{check}_{corner}.rpt")
+            values[f"{check}_{corner}"] = slack
+            if slack < 0:
+                failures.append(f"negative {check} slack at {corner}")
 
+    missing = ports_missing_delays(reports / "atl_ports.rpt", reports / "atl_port_delays.sdc")
+    values["ports_missing_delays"] = len(missing)
+    if missing:
+        failures.append("ports without a min or max delay: " + ", ".join(missing[:10])
+                        + (f" and {len(missing) - 10} more" if len(missing) > 10 else ""))
+
+    values["drc"] = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
+    values["unrouted"] = unrouted_nets(reports / "atl_unrouted.rpt")
+    if values["drc"]:
+        failures.append("router DRC violations")
+    if values["unrouted"]:
+        failures.append("unrouted nets")
+
+    final = logs / "6_report.json"
+    values["cells"] = metric(final, "finish__design__instance__count__stdcell")
+    values["macros"] = metric(final, "finish__design__instance__count__macros")
+    values["core_area"] = metric(final, "finish__design__core__area")
+    values["utilisation"] = 100 * metric(final, "finish__design__instance__utilization")
+    return values, failures
+
+
+def unit_summary(args):
     try:
-        rows = []
-        failures = []
-        for corner in CORNERS:
-            for check in ("setup", "hold"):
-                slack = worst_slack(args.reports / f"atl_{check}_{corner}.rpt")
-                rows.append((f"{check} slack {corner} (ps)", f"{slack:.1f}"))
-                if slack < 0:
-                    failures.append(f"negative {check} slack at {corner}")
-
-        missing = ports_missing_delays(args.reports / "atl_ports.rpt",
-                                       args.reports / "atl_port_delays.sdc")
-        rows.append(("port delays missing", str(len(missing))))
-        if missing:
-            failures.append("ports without a min or max delay: " + ", ".join(missing[:10])
-                            + (f" and {len(missing) - 10} more" if len(missing) > 10 else ""))
-
-        drc = metric(args.logs / "5_2_route.json", "detailedroute__route__drc_errors")
-        unrouted = unrouted_nets(args.reports / "atl_unrouted.rpt")
-        rows.append(("router DRC violations", str(drc)))
-        rows.append(("unrouted nets", str(unrouted)))
-        if drc:
-            failures.append("router DRC violations")
-        if unrouted:
-            failures.append("unrouted nets")
-
-        final = args.logs / "6_report.json"
-        rows.append(("cells", str(metric(final, "finish__design__instance__count"))))
-        rows.append(("area (um2)", f"{metric(final, 'finish__design__instance__area'):.0f}"))
-        rows.append(("utilisation (%)",
-                     f"{100 * metric(final, 'finish__design__instance__utilization'):.1f}"))
+        values, failures = figures(args.folder, args.unit)
     except ReportError as error:
         print(f"FAIL: {error}")
         return 1
 
+    rows = [(f"{check} slack {corner} (ps)", f"{values[f'{check}_{corner}']:.1f}")
+            for corner in CORNERS for check in ("setup", "hold")]
+    rows += [
+        ("port delays missing", str(values["ports_missing_delays"])),
+        ("router DRC violations", str(values["drc"])),
+        ("unrouted nets", str(values["unrouted"])),
+        ("cells", str(values["cells"])),
+        ("macros", str(values["macros"])),
+        ("core area (um2)", f"{values['core_area']:.0f}"),
+        ("utilisation (%)", f"{values['utilisation']:.1f}"),
+    ]
     width = max(len(name) for name, _ in rows)
     for name, value in rows:
         print(f"{name:<{width}}  {value}")
@@ -150,6 +161,62 @@ def main():
     if not failures:
         print("PASS")
     return 1 if failures else 0
+
+
+def layout_folder(folder):
+    """A unit shared by both builds is laid out once; its bridge folder names that layout."""
+    shared = folder / "shared_with"
+    if shared.is_file():
+        return Path(shared.read_text().strip()), True
+    return folder, False
+
+
+def table(args):
+    header = ["unit", "build", "cells", "macros", "core um2",
+              "setup WC", "hold WC", "setup BC", "hold BC", "DRC", "unrouted", "result"]
+    lines = []
+    failed = 0
+    for row in args.rows:
+        try:
+            build, unit, folder = row.split(":", 2)
+        except ValueError:
+            print(f"FAIL: cannot read row {row!r}")
+            return 1
+        folder, shared = layout_folder(Path(folder))
+        name = f"{build} (shared)" if shared else build
+        try:
+            values, failures = figures(folder, unit)
+        except ReportError as error:
+            lines.append([unit, name] + ["-"] * 9 + [f"FAIL: {error}"])
+            failed += 1
+            continue
+        lines.append([
+            unit, name, str(values["cells"]), str(values["macros"]), f"{values['core_area']:.0f}",
+            f"{values['setup_WC']:.1f}", f"{values['hold_WC']:.1f}",
+            f"{values['setup_BC']:.1f}", f"{values['hold_BC']:.1f}",
+            str(values["drc"]), str(values["unrouted"]),
+            "FAIL: " + "; ".join(failures) if failures else "pass",
+        ])
+        failed += bool(failures)
+
+    widths = [max(len(line[column]) for line in [header] + lines) for column in range(len(header) - 1)]
+    print("Slacks in ps, worst end of each corner, from the routed and extracted layout")
+    for line in [header] + lines:
+        print("  ".join(f"{cell:<{width}}" for cell, width in zip(line, widths)) + "  " + line[-1])
+    print(f"{len(lines) - failed} of {len(lines)} unit layouts pass")
+    return 1 if failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    commands = parser.add_subparsers(dest="command", required=True)
+    unit = commands.add_parser("unit", help="figures of one layout")
+    unit.add_argument("folder", type=Path, help="the layout folder of the unit")
+    unit.add_argument("unit", help="the unit's module")
+    rows = commands.add_parser("table", help="one table of every layout")
+    rows.add_argument("rows", nargs="+", help="BUILD:UNIT:FOLDER of each layout")
+    args = parser.parse_args()
+    return unit_summary(args) if args.command == "unit" else table(args)
 
 
 if __name__ == "__main__":

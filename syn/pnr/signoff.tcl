@@ -28,13 +28,18 @@ set channel [open $::env(REPORTS_DIR)/atl_unrouted.rpt w]
 puts $channel "unrouted nets: $unrouted"
 close $channel
 
-# Ports and their delays
+# Signal ports and their delays
 #
 # The timer writes its port delays back out as constraints, and the report
-# script pairs them with this list of ports.
+# script pairs them with this list of ports. The power grid adds the supply
+# ports, which carry no delay.
 set channel [open $::env(REPORTS_DIR)/atl_ports.rpt w]
 foreach port [get_ports *] {
-  puts $channel "[get_name $port] [get_property $port direction]"
+  set direction [get_property $port direction]
+  if {$direction in {power ground}} {
+    continue
+  }
+  puts $channel "[get_name $port] $direction"
 }
 close $channel
 write_sdc $::env(REPORTS_DIR)/atl_port_delays.sdc
