@@ -96,6 +96,19 @@ $(addprefix layout_bridge_,$(PNR_SHARED_UNITS)): layout_bridge_%: layout_request
 	cp $(call PNR_DIR,requester,$*)/$*.v $(call PNR_DIR,requester,$*)/summary.txt $(call PNR_DIR,bridge,$*)/
 	echo "$(call PNR_DIR,requester,$*)" > $(call PNR_DIR,bridge,$*)/shared_with
 
+# Routed netlist of each build: the routed units stitched under the top of
+# the hierarchical netlist of synthesis, in place of the synthesized units,
+# then the netlist tests on it. Every unit must have been laid out.
+.PHONY: $(addprefix gls_routed_,$(BUILDS))
+HIER_NETLIST_requester ?= $(BUILD)/synth/requester/$(TOP_requester).v
+HIER_NETLIST_bridge ?= $(BUILD)/synth/bridge/$(TOP_bridge).v
+ROUTED_NETLIST = $(BUILD)/pnr/$(1)/$(TOP_$(1))_routed.v
+
+$(addprefix gls_routed_,$(BUILDS)): gls_routed_%:
+	$(PYTHON) syn/pnr/stitch_units.py --top $(TOP_$*) --netlist $(HIER_NETLIST_$*) \
+	  --output $(call ROUTED_NETLIST,$*) $(foreach unit,$(UNITS_$*),$(call PNR_DIR,$*,$(unit))/$(unit).v)
+	$(call netlist_sim,gls_routed_$*,$(TOP_$*),$(call ROUTED_NETLIST,$*))
+
 # Netlist sign-off of each build: equivalence with the RTL, then the netlist
 # simulated from X through reset and traffic. Both take the netlist of make
 # synth unless NETLIST_<build> names another, such as the routed one.
