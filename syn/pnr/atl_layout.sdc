@@ -13,8 +13,9 @@ create_clock -name clk_ports -period $clock_period
 # Ports of the block
 #
 # These unit ports are wired straight to ports of the block and keep the
-# budgets of synthesis. Every other port of a unit goes to another unit or
-# to the reset register at the top.
+# budget of synthesis, 40% of the period outside the port. Every other port
+# of a unit goes to another unit, or to the reset register or a constant of
+# the top, and the period is split between its two sides.
 set block_ports {
   atl_ingress   {axi.* src_node}
   atl_rob       {axi.*}
@@ -23,56 +24,150 @@ set block_ports {
   atl_completer {m_axi.* src_node}
 }
 
-# Budgets as shares of the period, taken by the logic outside the port
-set block_share 0.4
-set crossing_share 0.5
-
-# Uneven splits of a crossing, as a list of {pattern share} for each unit,
-# the share being that of the port's own delay. The delays on the two sides
-# of a crossing must add up to at least 1.
-set crossing_splits {
+# Uneven splits of a crossing: driver, its port, receiver, its port, the
+# driver's share of the period in percent, and the reason. The receiver's
+# input delay is that share and the driver's output delay the rest, so the
+# two add up to one period. The reasons:
+#   receiver  the driver sends from flops and the receiver's logic is deep
+#             (the aperture subtract and local address add on cfg, the table's
+#             decode of a tag over its 512 entries, the health table's decode
+#             of a destination)
+#   driver    the driver's logic is deep and the receiver registers the signal
+#             (the completer's event pulses into the counters)
+#   through   the path also passes through the driver or the receiver from or
+#             to a third unit (the table's same-cycle answers to a tag, the
+#             health lookups, the send handshake between ingress, table and
+#             link), and the split leaves every unit on it the same margin
+# The shares come from the timing of the crossings in the synthesized
+# netlists of both builds, in steps of 5% where they can.
+set uneven_splits {
+  {atl_completer evt                    atl_regs      evt_completer          77 driver}
+  {atl_health    drain.marker_valid     atl_ingress   drain.marker_valid     25 through}
+  {atl_health    hcmd.rd_state          atl_regs      hcmd.rd_state          70 through}
+  {atl_health    hcmd.rd_strikes        atl_regs      hcmd.rd_strikes        70 through}
+  {atl_health    hcmd.rd_walk_busy      atl_regs      hcmd.rd_walk_busy      70 through}
+  {atl_health    lookup0.state          atl_ingress   hl_map.state           80 through}
+  {atl_health    lookup1.state          atl_ingress   hl_alloc.state         45 through}
+  {atl_health    lookup2.state          atl_ingress   hl_tx.state            35 through}
+  {atl_health    walk.req_dest          atl_timeout   walk.req_dest          25 receiver}
+  {atl_health    walk.req_valid         atl_timeout   walk.req_valid         25 receiver}
+  {atl_ingress   alloc.gen              atl_ort       alloc.gen              65 through}
+  {atl_ingress   alloc.tag              atl_ort       alloc.tag              45 through}
+  {atl_ingress   alloc.tag              atl_timeout   alloc.tag              55 through}
+  {atl_ingress   alloc.valid            atl_ort       alloc.valid            55 through}
+  {atl_ingress   alloc.valid            atl_timeout   alloc.valid            70 through}
+  {atl_ingress   cpl.code               atl_rob       cpl_local.code         75 through}
+  {atl_ingress   cpl.token              atl_rob       cpl_local.token        75 through}
+  {atl_ingress   cpl.valid              atl_rob       cpl_local.valid        75 through}
+  {atl_ingress   drain.marker_ready     atl_health    drain.marker_ready     65 through}
+  {atl_ingress   evt                    atl_regs      evt_ingress            65 through}
+  {atl_ingress   hl_alloc.dest          atl_health    lookup1.dest           10 through}
+  {atl_ingress   hl_map.dest            atl_health    lookup0.dest           30 through}
+  {atl_ingress   hl_tx.dest             atl_health    lookup2.dest           25 through}
+  {atl_ingress   pwr.axi_activity       atl_link      pwr.axi_activity       55 through}
+  {atl_ingress   rob.append_reserve     atl_rob       alloc.append_reserve   60 through}
+  {atl_ingress   rob.append_token       atl_rob       alloc.append_token     70 through}
+  {atl_ingress   rob.append_valid       atl_rob       alloc.append_valid     60 through}
+  {atl_ingress   tx.req_abort           atl_ort       tx.req_abort           40 through}
+  {atl_ingress   tx.req_send            atl_ort       tx.req_send            40 through}
+  {atl_ingress   tx.req_tag             atl_ort       tx.req_tag             10 receiver}
+  {atl_ingress   tx.req_valid           atl_ort       tx.req_valid           25 receiver}
+  {atl_ingress   tx_data.beats_m1       atl_link      req_data.beats_m1      25 through}
+  {atl_ingress   tx_data.hdr            atl_link      req_data.hdr           70 through}
+  {atl_ingress   tx_data.sop            atl_link      req_data.sop           25 through}
+  {atl_ingress   tx_data.valid          atl_link      req_data.valid         60 through}
+  {atl_ingress   tx_hdr.hdr             atl_link      req_hdr.hdr            70 through}
+  {atl_ingress   tx_hdr.valid           atl_link      req_hdr.valid          65 through}
+  {atl_link      cpl_data.ready         atl_completer cpl_data.ready         55 through}
+  {atl_link      inb.hdr                atl_completer inb.hdr                10 receiver}
+  {atl_link      pwr.lp_block           atl_ingress   pwr.lp_block           20 through}
+  {atl_link      req_data.ready         atl_ingress   tx_data.ready          35 through}
+  {atl_link      req_hdr.ready          atl_ingress   tx_hdr.ready           25 through}
+  {atl_link      rsp.hdr                atl_rsp_match rx.hdr                 30 through}
+  {atl_link      rsp.sop                atl_rsp_match rx.sop                 25 through}
+  {atl_link      rsp.valid              atl_rsp_match rx.valid               25 through}
+  {atl_ort       abort_read.accepted    atl_timeout   abort_rd.accepted      85 through}
+  {atl_ort       abort_write.accepted   atl_timeout   abort_wr.accepted      90 through}
+  {atl_ort       alloc.all_quarantined  atl_ingress   alloc.all_quarantined  35 through}
+  {atl_ort       alloc.free_tag         atl_ingress   alloc.free_tag         25 through}
+  {atl_ort       alloc.free_valid       atl_ingress   alloc.free_valid       25 through}
+  {atl_ort       cpl_head.token         atl_rob       cpl_tx_abort.token     70 through}
+  {atl_ort       cpl_head.valid         atl_rob       cpl_tx_abort.valid     75 through}
+  {atl_ort       cpl_read.code          atl_rob       cpl_lane0.code         85 through}
+  {atl_ort       cpl_read.token         atl_rob       cpl_lane0.token        70 through}
+  {atl_ort       cpl_read.valid         atl_rob       cpl_lane0.valid        80 through}
+  {atl_ort       cpl_write.code         atl_rob       cpl_lane1.code         90 through}
+  {atl_ort       cpl_write.token        atl_rob       cpl_lane1.token        65 through}
+  {atl_ort       cpl_write.valid        atl_rob       cpl_lane1.valid        85 through}
+  {atl_ort       evt                    atl_regs      evt_ort                80 through}
+  {atl_ort       log_lost               atl_regs      log_lost_ort           85 through}
+  {atl_ort       rsp.ctx_rd_data        atl_rsp_match rsp.ctx_rd_data        30 through}
+  {atl_ort       rsp.ctx_steal          atl_rsp_match rsp.ctx_steal          25 through}
+  {atl_ort       rsp.verdict            atl_rsp_match rsp.verdict            65 through}
+  {atl_ort       strike.strike_dest     atl_health    strike.strike_dest     65 through}
+  {atl_ort       strike.strike_valid    atl_health    strike.strike_valid    85 through}
+  {atl_ort       tagstate.live          atl_timeout   tagstate.live          20 through}
+  {atl_ort       tagstate.quarantined   atl_timeout   tagstate.quarantined   20 through}
+  {atl_ort       tx.discard             atl_ingress   tx.discard             55 through}
+  {atl_ort       tx.grant               atl_ingress   tx.grant               55 through}
+  {atl_regs      cfg                    atl_completer cfg                    10 receiver}
+  {atl_regs      cfg                    atl_ingress   cfg                    10 through}
+  {atl_regs      cfg                    atl_ort       cfg                    25 receiver}
+  {atl_regs      hcmd.cmd_dest          atl_health    hcmd.cmd_dest          10 receiver}
+  {atl_regs      hcmd.cmd_kind          atl_health    hcmd.cmd_kind          25 receiver}
+  {atl_regs      hcmd.cmd_valid         atl_health    hcmd.cmd_valid         25 receiver}
+  {atl_regs      hcmd.rd_dest           atl_health    hcmd.rd_dest           20 through}
+  {atl_rob       alloc.rsv_avail        atl_ingress   rob.rsv_avail          20 through}
+  {atl_rob       ret.tag                atl_ort       ret.tag                20 receiver}
+  {atl_rsp_match rsp.ctx_rd_en          atl_ort       rsp.ctx_rd_en          55 through}
+  {atl_rsp_match rsp.ctx_rd_tag         atl_ort       rsp.ctx_rd_tag         60 through}
+  {atl_rsp_match rsp.evt_fits           atl_ort       rsp.evt_fits           40 through}
+  {atl_rsp_match rsp.evt_gen            atl_ort       rsp.evt_gen            25 receiver}
+  {atl_rsp_match rsp.evt_session        atl_ort       rsp.evt_session        25 receiver}
+  {atl_rsp_match rsp.evt_src_match      atl_ort       rsp.evt_src_match      40 through}
+  {atl_rsp_match rsp.evt_tag            atl_ort       rsp.evt_tag            10 receiver}
+  {atl_rsp_match rx.ready               atl_link      rsp.ready              45 through}
+  {atl_timeout   abort_rd.dest          atl_ort       abort_read.dest        35 through}
+  {atl_timeout   abort_rd.tag           atl_ort       abort_read.tag         15 receiver}
+  {atl_timeout   abort_wr.dest          atl_ort       abort_write.dest       35 through}
+  {atl_timeout   abort_wr.tag           atl_ort       abort_write.tag        20 receiver}
 }
 
-# Port lists
+# Half and half on a crossing, the block's own budget at its ports
 set inputs [all_inputs -no_clocks]
 set outputs [all_outputs]
-set block_inputs {}
-set block_outputs {}
+set_input_delay -max [expr {0.5 * $clock_period}] -clock clk_ports $inputs
+set_output_delay -max [expr {0.5 * $clock_period}] -clock clk_ports $outputs
+
 if {[dict exists $block_ports $unit]} {
   foreach pattern [dict get $block_ports $unit] {
     foreach port [get_ports -quiet $pattern] {
       if {[get_property $port direction] eq "input"} {
-        lappend block_inputs $port
+        set_input_delay -max [expr {0.4 * $clock_period}] -clock clk_ports $port
       } else {
-        lappend block_outputs $port
+        set_output_delay -max [expr {0.4 * $clock_period}] -clock clk_ports $port
       }
     }
   }
 }
 
-# Max delays
-proc port_budget {direction ports share} {
-  if {[llength $ports] == 0} {
-    return
-  }
-  set delay [expr {$share * $::clock_period}]
-  if {$direction eq "input"} {
-    set_input_delay -max $delay -clock clk_ports $ports
-  } else {
-    set_output_delay -max $delay -clock clk_ports $ports
-  }
-}
-
-port_budget input $inputs $crossing_share
-port_budget output $outputs $crossing_share
-port_budget input $block_inputs $block_share
-port_budget output $block_outputs $block_share
-if {[dict exists $crossing_splits $unit]} {
-  foreach {pattern share} [dict get $crossing_splits $unit] {
-    foreach port [get_ports -quiet $pattern] {
-      port_budget [get_property $port direction] $port $share
+# Uneven splits. An output with several receivers takes the largest output
+# delay of its rows.
+set output_delays [dict create]
+foreach split $uneven_splits {
+  lassign $split driver driver_port receiver receiver_port share reason
+  if {$driver eq $unit} {
+    set delay [expr {(100 - $share) * $clock_period / 100.0}]
+    if {![dict exists $output_delays $driver_port] || [dict get $output_delays $driver_port] < $delay} {
+      dict set output_delays $driver_port $delay
     }
   }
+  if {$receiver eq $unit} {
+    set_input_delay -max [expr {$share * $clock_period / 100.0}] -clock clk_ports [get_ports $receiver_port]
+  }
+}
+dict for {port delay} $output_delays {
+  set_output_delay -max $delay -clock clk_ports [get_ports $port]
 }
 
 # Min delays, 0 everywhere: a neighbour flop may sit right at the pin
