@@ -72,17 +72,24 @@ UNIT_NETLIST_DIR_bridge ?= $(BUILD)/synth/bridge/units
 unit_netlist = $(UNIT_NETLIST_DIR_$(1))/$(2).v
 PNR_DIR = $(BUILD)/pnr/$(1)/$(2)
 
-PNR_LAYOUTS := $(foreach build,$(BUILDS),$(foreach unit,$(UNITS_$(build)),layout_$(build)_$(unit)))
+# Largest first, so that the small units fill the slots at the end
+PNR_ORDER := atl_rob atl_completer atl_health atl_timeout atl_ort atl_ingress atl_link atl_regs atl_rsp_match
+PNR_LAYOUTS := $(foreach unit,$(PNR_ORDER),$(foreach build,$(BUILDS),$(if $(filter $(unit),$(UNITS_$(build))),layout_$(build)_$(unit))))
 PNR_OWN_LAYOUTS := $(filter-out $(addprefix layout_bridge_,$(PNR_SHARED_UNITS)),$(PNR_LAYOUTS))
 PNR_TABLE_ROWS := $(foreach build,$(BUILDS),$(foreach unit,$(UNITS_$(build)),$(build):$(unit):$(call PNR_DIR,$(build),$(unit))))
 
-.PHONY: pnr pnr_table $(PNR_LAYOUTS)
+.PHONY: pnr pnr_table $(PNR_LAYOUTS) $(addprefix layout_,$(BUILDS))
 pnr: synth
 	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_LAYOUTS) || true
 	@$(MAKE) --no-print-directory pnr_table
 
 pnr_table:
 	$(PYTHON) syn/pnr/pnr_report.py table $(PNR_TABLE_ROWS)
+
+# Every unit of one build from the netlists that synthesis left
+$(addprefix layout_,$(BUILDS)): layout_%:
+	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(filter layout_$*_%,$(PNR_LAYOUTS)) || true
+	$(PYTHON) syn/pnr/pnr_report.py table $(filter $*:%,$(PNR_TABLE_ROWS))
 
 $(filter layout_requester_%,$(PNR_OWN_LAYOUTS)): layout_requester_%:
 	$(call pnr_unit,requester,$*,$(call unit_netlist,requester,$*),$(call PNR_DIR,requester,$*))
