@@ -151,6 +151,17 @@ if {[dict exists $block_ports $unit]} {
   }
 }
 
+# Ports from the reset register at the top
+#
+# rst_n and port_en come straight from flops of the reset register, with
+# only the wire to the unit on that side, so we give that side 20% of the
+# period. Some units pass them on to a ready in the same cycle (rsp_match's
+# rx.ready, the completer's inb.ready), which under an even split would have
+# no time at all.
+foreach port [get_ports -quiet {rst_n port_en}] {
+  set_input_delay -max [expr {0.2 * $clock_period}] -clock clk_ports $port
+}
+
 # Uneven splits. An output with several receivers takes the largest output
 # delay of its rows.
 set output_delays [dict create]
