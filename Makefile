@@ -83,13 +83,18 @@ pnr: synth
 	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(PNR_LAYOUTS) || true
 	@$(MAKE) --no-print-directory pnr_table
 
+# Nets between the units of each build, from synthesis, for the check that
+# the two sides of every crossing add up to the period
+UNIT_NETS_requester ?= $(BUILD)/synth/requester/unit_nets.tsv
+UNIT_NETS_bridge ?= $(BUILD)/synth/bridge/unit_nets.tsv
+
 pnr_table:
-	$(PYTHON) syn/pnr/pnr_report.py table $(PNR_TABLE_ROWS)
+	$(PYTHON) syn/pnr/pnr_report.py table $(PNR_TABLE_ROWS) $(foreach build,$(BUILDS),--nets $(build)=$(UNIT_NETS_$(build)))
 
 # Every unit of one build from the netlists that synthesis left
 $(addprefix layout_,$(BUILDS)): layout_%:
 	@$(MAKE) --no-print-directory -k -j$(PNR_JOBS) $(filter layout_$*_%,$(PNR_LAYOUTS)) || true
-	$(PYTHON) syn/pnr/pnr_report.py table $(filter $*:%,$(PNR_TABLE_ROWS))
+	$(PYTHON) syn/pnr/pnr_report.py table $(filter $*:%,$(PNR_TABLE_ROWS)) --nets $*=$(UNIT_NETS_$*)
 
 $(filter layout_requester_%,$(PNR_OWN_LAYOUTS)): layout_requester_%:
 	$(call pnr_unit,requester,$*,$(call unit_netlist,requester,$*),$(call PNR_DIR,requester,$*))

@@ -91,6 +91,72 @@ def ports_missing_delays(port_list, delay_file):
     return missing
 
 
+def max_delays(path):
+    """Return the clock period and the max delay of each (port, input or output)."""
+    period = None
+    delays = {}
+    for line in read_text(path).splitlines():
+        words = line.split()
+        if not words:
+            continue
+        if words[0] == "create_clock" and words[words.index("-name") + 1] == "clk":
+            period = float(words[words.index("-period") + 1])
+            continue
+        kind = DELAY_KINDS.get(words[0])
+        if kind is None or "-min" in words:
+            continue
+        value = float(words[1])
+        for match in PORT_LIST.finditer(line):
+            for name in (match.group(1) or match.group(2)).split():
+                delays[(name, kind)] = value
+    if period is None:
+        raise ReportError(f"no period of clk in {path}")
+    return period, delays
+
+
+def crossing_misses(nets_path, folders):
+    """Check that the two sides of every crossing between units add up to a period.
+
+    folders maps a unit to its layout folder. Returns the number of crossings
+    checked and the list of those whose delays fall short.
+    """
+    sides = {}
+    checked = 0
+    misses = []
+    lines = read_text(nets_path).splitlines()
+    if not lines or lines[0].split("\t")[:3] != ["net", "drivers", "readers"]:
+        raise ReportError(f"no net list in {nets_path}")
+    for line in lines[1:]:
+        columns = line.split("\t")
+        if len(columns) != 3:
+            raise ReportError(f"cannot read net line {line!r} in {nets_path}")
+        _, driver, readers = columns
+        if "/" not in driver or " " in driver.strip():
+            continue
+        for reader in readers.split():
+            if "/" not in reader:
+                continue
+            delays = []
+            for end, kind in ((driver, "output"), (reader, "input")):
+                unit, port = end.split("/", 1)
+                if unit not in folders:
+                    raise ReportError(f"no layout of {unit} for the crossing {driver} to {reader}")
+                if unit not in sides:
+                    folder, _ = layout_folder(folders[unit])
+                    sides[unit] = max_delays(folder / "reports" / "asap7" / unit / "base"
+                                             / "atl_port_delays.sdc")
+                period, unit_delays = sides[unit]
+                if (port, kind) not in unit_delays:
+                    raise ReportError(f"no max {kind} delay on {end}")
+                delays.append(unit_delays[(port, kind)])
+            checked += 1
+            if sum(delays) < period:
+                misses.append(f"{driver} to {reader}: {delays[0]:.0f} + {delays[1]:.0f} ps")
+    if not checked:
+        raise ReportError(f"no crossing between units in {nets_path}")
+    return checked, misses
+
+
 def metric(path, key):
     try:
         value = json.loads(read_text(path))[key]
@@ -171,7 +237,19 @@ def layout_folder(folder):
     return folder, False
 
 
+def early_end(folder):
+    """The first error of a layout that ended before its reports, if any."""
+    log = folder / "flow.log"
+    if not log.is_file():
+        return None
+    for line in log.read_text(errors="replace").splitlines():
+        if line.startswith("Error") or "[ERROR" in line:
+            return f"layout ended early: {line.strip()}"
+    return None
+
+
 def table(args):
+    budgets = []
     header = ["unit", "build", "cells", "macros", "core um2",
               "setup WC", "hold WC", "setup BC", "hold BC", "DRC", "unrouted", "result"]
     lines = []
@@ -187,7 +265,7 @@ def table(args):
         try:
             values, failures = figures(folder, unit)
         except ReportError as error:
-            lines.append([unit, name] + ["-"] * 9 + [f"FAIL: {error}"])
+            lines.append([unit, name] + ["-"] * 9 + [f"FAIL: {early_end(folder) or error}"])
             failed += 1
             continue
         lines.append([
@@ -199,12 +277,32 @@ def table(args):
         ])
         failed += bool(failures)
 
+    budget_failed = False
+    for build, nets in args.nets:
+        folders = {}
+        for row in args.rows:
+            row_build, unit, folder = row.split(":", 2)
+            if row_build == build:
+                folders[unit] = Path(folder)
+        try:
+            checked, misses = crossing_misses(Path(nets), folders)
+        except ReportError as error:
+            budgets.append(f"{build}: FAIL: crossings not checked: {error}")
+            budget_failed = True
+            continue
+        budgets.append(f"{build}: {checked - len(misses)} of {checked} crossings between units "
+                       "have output and input delays adding up to the period")
+        budgets.extend(f"  FAIL: {miss}" for miss in misses[:20])
+        budget_failed |= bool(misses)
+
     widths = [max(len(line[column]) for line in [header] + lines) for column in range(len(header) - 1)]
     print("Slacks in ps, worst end of each corner, from the routed and extracted layout")
     for line in [header] + lines:
         print("  ".join(f"{cell:<{width}}" for cell, width in zip(line, widths)) + "  " + line[-1])
     print(f"{len(lines) - failed} of {len(lines)} unit layouts pass")
-    return 1 if failed else 0
+    for line in budgets:
+        print(line)
+    return 1 if failed or budget_failed else 0
 
 
 def main():
@@ -215,6 +313,8 @@ def main():
     unit.add_argument("unit", help="the unit's module")
     rows = commands.add_parser("table", help="one table of every layout")
     rows.add_argument("rows", nargs="+", help="BUILD:UNIT:FOLDER of each layout")
+    rows.add_argument("--nets", action="append", default=[], type=lambda text: text.split("=", 1),
+                      metavar="BUILD=FILE", help="nets between the units of a build, from synthesis")
     args = parser.parse_args()
     return unit_summary(args) if args.command == "unit" else table(args)
 
