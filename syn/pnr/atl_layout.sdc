@@ -38,99 +38,96 @@ set block_ports {
 #             to a third unit (the table's same-cycle answers to a tag, the
 #             health lookups, the send handshake between ingress, table and
 #             link), and the split leaves every unit on it the same margin
-# The shares come from the timing of the crossings in the synthesized
-# netlists of both builds, in steps of 5% where they can.
+# The shares fit the crossings of both builds as make synth times them, in
+# steps of 5% where they can, and leave every path through a unit at least
+# its own delay between the unit's input and output delays.
 set uneven_splits {
+  {atl_completer cpl_data.beats_m1      atl_link      cpl_data.beats_m1      15 through}
+  {atl_completer cpl_data.sop           atl_link      cpl_data.sop           15 through}
+  {atl_completer cpl_data.valid         atl_link      cpl_data.valid         15 through}
   {atl_completer evt                    atl_regs      evt_completer          77 driver}
   {atl_health    drain.marker_valid     atl_ingress   drain.marker_valid     25 through}
-  {atl_health    hcmd.rd_state          atl_regs      hcmd.rd_state          70 through}
+  {atl_health    hcmd.rd_state          atl_regs      hcmd.rd_state          75 through}
   {atl_health    hcmd.rd_strikes        atl_regs      hcmd.rd_strikes        70 through}
   {atl_health    hcmd.rd_walk_busy      atl_regs      hcmd.rd_walk_busy      70 through}
   {atl_health    lookup0.state          atl_ingress   hl_map.state           80 through}
   {atl_health    lookup1.state          atl_ingress   hl_alloc.state         45 through}
-  {atl_health    lookup2.state          atl_ingress   hl_tx.state            35 through}
-  {atl_health    walk.req_dest          atl_timeout   walk.req_dest          25 receiver}
-  {atl_health    walk.req_valid         atl_timeout   walk.req_valid         25 receiver}
-  {atl_ingress   alloc.gen              atl_ort       alloc.gen              65 through}
-  {atl_ingress   alloc.tag              atl_ort       alloc.tag              45 through}
+  {atl_health    lookup2.state          atl_ingress   hl_tx.state            40 through}
+  {atl_ingress   alloc.gen              atl_ort       alloc.gen              75 through}
   {atl_ingress   alloc.tag              atl_timeout   alloc.tag              55 through}
-  {atl_ingress   alloc.valid            atl_ort       alloc.valid            55 through}
-  {atl_ingress   alloc.valid            atl_timeout   alloc.valid            70 through}
-  {atl_ingress   cpl.code               atl_rob       cpl_local.code         75 through}
+  {atl_ingress   alloc.valid            atl_ort       alloc.valid            65 through}
+  {atl_ingress   alloc.valid            atl_timeout   alloc.valid            75 through}
+  {atl_ingress   cpl.code               atl_rob       cpl_local.code         85 through}
   {atl_ingress   cpl.token              atl_rob       cpl_local.token        75 through}
-  {atl_ingress   cpl.valid              atl_rob       cpl_local.valid        75 through}
+  {atl_ingress   cpl.valid              atl_rob       cpl_local.valid        80 through}
   {atl_ingress   drain.marker_ready     atl_health    drain.marker_ready     65 through}
-  {atl_ingress   evt                    atl_regs      evt_ingress            65 through}
+  {atl_ingress   evt                    atl_regs      evt_ingress            70 through}
   {atl_ingress   hl_alloc.dest          atl_health    lookup1.dest           10 through}
   {atl_ingress   hl_map.dest            atl_health    lookup0.dest           30 through}
-  {atl_ingress   hl_tx.dest             atl_health    lookup2.dest           25 through}
-  {atl_ingress   pwr.axi_activity       atl_link      pwr.axi_activity       55 through}
-  {atl_ingress   rob.append_reserve     atl_rob       alloc.append_reserve   60 through}
-  {atl_ingress   rob.append_token       atl_rob       alloc.append_token     70 through}
-  {atl_ingress   rob.append_valid       atl_rob       alloc.append_valid     60 through}
-  {atl_ingress   tx.req_abort           atl_ort       tx.req_abort           40 through}
-  {atl_ingress   tx.req_send            atl_ort       tx.req_send            40 through}
-  {atl_ingress   tx.req_tag             atl_ort       tx.req_tag             10 receiver}
-  {atl_ingress   tx.req_valid           atl_ort       tx.req_valid           25 receiver}
-  {atl_ingress   tx_data.beats_m1       atl_link      req_data.beats_m1      25 through}
-  {atl_ingress   tx_data.hdr            atl_link      req_data.hdr           70 through}
-  {atl_ingress   tx_data.sop            atl_link      req_data.sop           25 through}
-  {atl_ingress   tx_data.valid          atl_link      req_data.valid         60 through}
-  {atl_ingress   tx_hdr.hdr             atl_link      req_hdr.hdr            70 through}
-  {atl_ingress   tx_hdr.valid           atl_link      req_hdr.valid          65 through}
-  {atl_link      cpl_data.ready         atl_completer cpl_data.ready         55 through}
-  {atl_link      inb.hdr                atl_completer inb.hdr                10 receiver}
+  {atl_ingress   hl_tx.dest             atl_health    lookup2.dest           10 through}
+  {atl_ingress   rob.append_reserve     atl_rob       alloc.append_reserve   65 through}
+  {atl_ingress   rob.append_token       atl_rob       alloc.append_token     80 through}
+  {atl_ingress   rob.append_valid       atl_rob       alloc.append_valid     65 through}
+  {atl_ingress   tx.req_abort           atl_ort       tx.req_abort           45 through}
+  {atl_ingress   tx.req_send            atl_ort       tx.req_send            45 through}
+  {atl_ingress   tx.req_tag             atl_ort       tx.req_tag             15 receiver}
+  {atl_ingress   tx.req_valid           atl_ort       tx.req_valid           45 through}
+  {atl_ingress   tx_data.beats_m1       atl_link      req_data.beats_m1      15 through}
+  {atl_ingress   tx_data.valid          atl_link      req_data.valid         65 through}
+  {atl_ingress   tx_hdr.valid           atl_link      req_hdr.valid          75 through}
+  {atl_link      cpl_data.ready         atl_completer cpl_data.ready         70 through}
+  {atl_link      inb.hdr                atl_completer inb.hdr                15 receiver}
+  {atl_link      inb.sop                atl_completer inb.sop                45 through}
+  {atl_link      pwr.lp_block           atl_completer pwr.lp_block           25 receiver}
   {atl_link      pwr.lp_block           atl_ingress   pwr.lp_block           20 through}
-  {atl_link      req_data.ready         atl_ingress   tx_data.ready          35 through}
+  {atl_link      req_data.ready         atl_ingress   tx_data.ready          30 through}
   {atl_link      req_hdr.ready          atl_ingress   tx_hdr.ready           25 through}
-  {atl_link      rsp.hdr                atl_rsp_match rx.hdr                 30 through}
+  {atl_link      rsp.hdr                atl_rsp_match rx.hdr                 25 through}
   {atl_link      rsp.sop                atl_rsp_match rx.sop                 25 through}
   {atl_link      rsp.valid              atl_rsp_match rx.valid               25 through}
   {atl_ort       abort_read.accepted    atl_timeout   abort_rd.accepted      85 through}
-  {atl_ort       abort_write.accepted   atl_timeout   abort_wr.accepted      90 through}
+  {atl_ort       abort_write.accepted   atl_timeout   abort_wr.accepted      85 through}
   {atl_ort       alloc.all_quarantined  atl_ingress   alloc.all_quarantined  35 through}
-  {atl_ort       alloc.free_tag         atl_ingress   alloc.free_tag         25 through}
+  {atl_ort       alloc.free_gen         atl_ingress   alloc.free_gen         55 through}
+  {atl_ort       alloc.free_tag         atl_ingress   alloc.free_tag         30 through}
   {atl_ort       alloc.free_valid       atl_ingress   alloc.free_valid       25 through}
-  {atl_ort       cpl_head.token         atl_rob       cpl_tx_abort.token     70 through}
-  {atl_ort       cpl_head.valid         atl_rob       cpl_tx_abort.valid     75 through}
+  {atl_ort       cpl_head.token         atl_rob       cpl_tx_abort.token     65 through}
+  {atl_ort       cpl_head.valid         atl_rob       cpl_tx_abort.valid     80 through}
   {atl_ort       cpl_read.code          atl_rob       cpl_lane0.code         85 through}
   {atl_ort       cpl_read.token         atl_rob       cpl_lane0.token        70 through}
   {atl_ort       cpl_read.valid         atl_rob       cpl_lane0.valid        80 through}
-  {atl_ort       cpl_write.code         atl_rob       cpl_lane1.code         90 through}
-  {atl_ort       cpl_write.token        atl_rob       cpl_lane1.token        65 through}
-  {atl_ort       cpl_write.valid        atl_rob       cpl_lane1.valid        85 through}
-  {atl_ort       evt                    atl_regs      evt_ort                80 through}
-  {atl_ort       log_lost               atl_regs      log_lost_ort           85 through}
-  {atl_ort       rsp.ctx_rd_data        atl_rsp_match rsp.ctx_rd_data        30 through}
+  {atl_ort       cpl_write.code         atl_rob       cpl_lane1.code         85 through}
+  {atl_ort       cpl_write.token        atl_rob       cpl_lane1.token        70 through}
+  {atl_ort       cpl_write.valid        atl_rob       cpl_lane1.valid        80 through}
+  {atl_ort       evt                    atl_regs      evt_ort                75 through}
+  {atl_ort       log_lost               atl_regs      log_lost_ort           80 through}
+  {atl_ort       rsp.ctx_rd_data        atl_rsp_match rsp.ctx_rd_data        25 through}
   {atl_ort       rsp.ctx_steal          atl_rsp_match rsp.ctx_steal          25 through}
-  {atl_ort       rsp.verdict            atl_rsp_match rsp.verdict            65 through}
+  {atl_ort       rsp.verdict            atl_rsp_match rsp.verdict            70 through}
   {atl_ort       strike.strike_dest     atl_health    strike.strike_dest     65 through}
-  {atl_ort       strike.strike_valid    atl_health    strike.strike_valid    85 through}
+  {atl_ort       strike.strike_valid    atl_health    strike.strike_valid    80 through}
   {atl_ort       tagstate.live          atl_timeout   tagstate.live          20 through}
   {atl_ort       tagstate.quarantined   atl_timeout   tagstate.quarantined   20 through}
-  {atl_ort       tx.discard             atl_ingress   tx.discard             55 through}
-  {atl_ort       tx.grant               atl_ingress   tx.grant               55 through}
-  {atl_regs      cfg                    atl_completer cfg                    10 receiver}
-  {atl_regs      cfg                    atl_ingress   cfg                    10 through}
-  {atl_regs      cfg                    atl_ort       cfg                    25 receiver}
-  {atl_regs      hcmd.cmd_dest          atl_health    hcmd.cmd_dest          10 receiver}
-  {atl_regs      hcmd.cmd_kind          atl_health    hcmd.cmd_kind          25 receiver}
-  {atl_regs      hcmd.cmd_valid         atl_health    hcmd.cmd_valid         25 receiver}
+  {atl_ort       tx.discard             atl_ingress   tx.discard             65 through}
+  {atl_ort       tx.grant               atl_ingress   tx.grant               60 through}
+  {atl_regs      cfg                    atl_completer cfg                    15 receiver}
+  {atl_regs      cfg                    atl_ingress   cfg                    10 receiver}
+  {atl_regs      cfg                    atl_ort       cfg                    45 through}
+  {atl_regs      hcmd.cmd_dest          atl_health    hcmd.cmd_dest          15 receiver}
   {atl_regs      hcmd.rd_dest           atl_health    hcmd.rd_dest           20 through}
+  {atl_rob       alloc.local_valid      atl_ingress   rob.local_valid        30 through}
   {atl_rob       alloc.rsv_avail        atl_ingress   rob.rsv_avail          20 through}
-  {atl_rob       ret.tag                atl_ort       ret.tag                20 receiver}
-  {atl_rsp_match rsp.ctx_rd_en          atl_ort       rsp.ctx_rd_en          55 through}
+  {atl_rob       ret.tag                atl_ort       ret.tag                25 receiver}
   {atl_rsp_match rsp.ctx_rd_tag         atl_ort       rsp.ctx_rd_tag         60 through}
-  {atl_rsp_match rsp.evt_fits           atl_ort       rsp.evt_fits           40 through}
-  {atl_rsp_match rsp.evt_gen            atl_ort       rsp.evt_gen            25 receiver}
-  {atl_rsp_match rsp.evt_session        atl_ort       rsp.evt_session        25 receiver}
+  {atl_rsp_match rsp.evt_fits           atl_ort       rsp.evt_fits           45 through}
+  {atl_rsp_match rsp.evt_gen            atl_ort       rsp.evt_gen            45 through}
+  {atl_rsp_match rsp.evt_session        atl_ort       rsp.evt_session        45 through}
   {atl_rsp_match rsp.evt_src_match      atl_ort       rsp.evt_src_match      40 through}
-  {atl_rsp_match rsp.evt_tag            atl_ort       rsp.evt_tag            10 receiver}
-  {atl_rsp_match rx.ready               atl_link      rsp.ready              45 through}
+  {atl_rsp_match rsp.evt_tag            atl_ort       rsp.evt_tag            15 receiver}
   {atl_timeout   abort_rd.dest          atl_ort       abort_read.dest        35 through}
-  {atl_timeout   abort_rd.tag           atl_ort       abort_read.tag         15 receiver}
+  {atl_timeout   abort_rd.tag           atl_ort       abort_read.tag         20 receiver}
   {atl_timeout   abort_wr.dest          atl_ort       abort_write.dest       35 through}
-  {atl_timeout   abort_wr.tag           atl_ort       abort_write.tag        20 receiver}
+  {atl_timeout   abort_wr.tag           atl_ort       abort_write.tag        30 receiver}
 }
 
 # Half and half on a crossing, the block's own budget at its ports
