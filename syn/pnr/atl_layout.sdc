@@ -181,3 +181,15 @@ dict for {port delay} $output_delays {
 # Min delays, 0 everywhere: a neighbour flop may sit right at the pin
 set_input_delay -min 0 -clock clk_ports $inputs
 set_output_delay -min 0 -clock clk_ports $outputs
+
+# Paths straight through the unit
+#
+# A path from an input of the unit to one of its outputs starts and ends at
+# flops of other units, whose own port constraints already cover their clock
+# trees. It is checked against the period less its input and output delays,
+# without the latency of clk_ports. That latency spans the soonest arrival of
+# our tree at the fast corner to the latest at the slow one, and would take
+# that whole spread off the path's setup time and ask as much again of its
+# min delay.
+set_max_delay $clock_period -ignore_clock_latency -from $inputs -to $outputs
+set_min_delay 0 -ignore_clock_latency -from $inputs -to $outputs
