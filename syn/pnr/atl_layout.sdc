@@ -10,6 +10,12 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # otherwise carry the whole insertion delay (about 600 ps) as a hold miss.
 create_clock -name clk_ports -period $clock_period
 
+# Wide enables, such as the write enable and mask of the link's receive
+# queue across 30 macros, reach some 600 macro pins of 5 fF each from one
+# driver. Repair does not split such a net on slew alone, so we cap the
+# fanout and let it build a tree.
+set_max_fanout 32 [current_design]
+
 # Ports of the block
 #
 # These unit ports are wired straight to ports of the block and keep the

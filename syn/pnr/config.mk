@@ -32,19 +32,46 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # otherwise.
 unit_setting = $(if $(filter undefined,$(origin $(1)_$(DESIGN_NAME))),$(2),$($(1)_$(DESIGN_NAME)))
 
+# Units with many macros get a sparser core and a lower density: the table
+# found its rows too full for some 600 hold fixes at 40%, and the macro units
+# left the router congested around the macros at the stock density.
+CORE_UTILIZATION_atl_ort = 30
+CORE_UTILIZATION_atl_ingress = 30
+CORE_UTILIZATION_atl_rob = 35
+PLACE_DENSITY_atl_ingress = 0.50
+PLACE_DENSITY_atl_ort = 0.50
+PLACE_DENSITY_atl_rob = 0.50
+
+# The link interface has over 6,500 ports. On M4 and M5 alone, at every
+# second track, they asked for a die of some 160 um a side at 12%, whose
+# clock tree then spread so far that hold repair at the ports took over
+# 26,000 buffers. With pins on M6 and M7 as well the die is sized by its
+# cells again.
+CORE_UTILIZATION_atl_link = 30
+IO_PLACER_H_atl_link = M4 M6
+IO_PLACER_V_atl_link = M5 M7
+
 # Floorplan
 #
 # Cells fill the default core to 40%, which leaves the rows room for hold
-# buffers. Units with many macros get a sparser core, because the macros
-# block M1 to M4 and the cells between them need the channels. The halo keeps
-# a channel of cells and wires in front of the macro pins.
+# buffers. Every macro has its 209 or so pins on M4 along one side. The halo
+# keeps 10 um in front of them free of cells and rows, so free of rails and
+# of the vias from the rails up to the M5 straps, for the wires out of the
+# pins, and the hook snaps each macro to the track grid (see macro_grid.tcl).
 export CORE_UTILIZATION = $(call unit_setting,CORE_UTILIZATION,40)
 export CORE_ASPECT_RATIO = $(call unit_setting,CORE_ASPECT_RATIO,1)
 export CORE_MARGIN = $(call unit_setting,CORE_MARGIN,2)
-export MACRO_PLACE_HALO = $(call unit_setting,MACRO_PLACE_HALO,4 4)
+export IO_PLACER_H = $(call unit_setting,IO_PLACER_H,M4)
+export IO_PLACER_V = $(call unit_setting,IO_PLACER_V,M5)
+export MACRO_PLACE_HALO = $(call unit_setting,MACRO_PLACE_HALO,10 4)
+export MACRO_ROWS_HALO_X = $(call unit_setting,MACRO_ROWS_HALO_X,10)
+export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_grid.tcl
 
 # Placement
 export PLACE_DENSITY = $(call unit_setting,PLACE_DENSITY,0.60)
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = $(call unit_setting,CELL_PAD_IN_SITES_GLOBAL_PLACEMENT,1)
+export GLOBAL_PLACEMENT_ARGS = $(call unit_setting,GLOBAL_PLACEMENT_ARGS,-routability_target_rc_metric 0.7 -routability_max_inflation_ratio 5)
 
+# Clock tree and sign-off
+export POST_CTS_TCL = $(PNR_DIR)hold.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl
