@@ -1,0 +1,347 @@
+Layout
+======
+
+Both builds are laid out unit by unit. Each unit of a build is placed and
+routed alone from its own module of the hierarchical netlist that ``make
+synth`` writes (``build/synth/<build>/units/<unit>.v``), with one flow
+configuration (``syn/pnr/config.mk``) and one constraint file
+(``syn/pnr/atl_layout.sdc``) for every unit. The requirements allow this for a
+block past 40,000 cells, and both builds are far past it (about 429,000 cells
+and 121 macros in the requester build, 542,000 cells and 161 macros in the
+bridge build). Laid out whole, the requester build missed four times on
+routing congestion at the bands of macros along the core edges, where the
+wide port buses cross them. A unit has at most a quarter of those cells and
+50 macros, and its own buses only.
+
+The units are those of the RTL. The reset register and a few tie cells stay
+at the top of each build and are not laid out.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit (module)
+     - Builds
+     - Cells, requester
+     - Cells, bridge
+     - Macros, requester / bridge
+   * - ``atl_ingress``
+     - both
+     - 20,735
+     - 20,718
+     - 27 / 27
+   * - ``atl_ort``
+     - both
+     - 47,106
+     - 46,572
+     - 12 / 12
+   * - ``atl_timeout``
+     - both
+     - 76,511
+     - 73,351
+     - 8 / 8
+   * - ``atl_health``
+     - both
+     - 80,861
+     - 82,563
+     - 0 / 0
+   * - ``atl_rsp_match``
+     - both
+     - 3,463
+     - 3,467
+     - 0 / 0
+   * - ``atl_rob``
+     - both
+     - 179,163
+     - 180,210
+     - 50 / 50
+   * - ``atl_link``
+     - both
+     - 11,493
+     - 21,081
+     - 24 / 54
+   * - ``atl_regs``
+     - both
+     - 9,621
+     - 9,576
+     - 0 / 0
+   * - ``atl_completer``
+     - bridge
+     - none
+     - 104,238
+     - 10
+
+The cell counts are those of synthesis. Every unit is synthesized in place,
+with the timing of its own build, so no unit netlist is the same in both
+builds, and each of the 17 units gets a layout of its own.
+``PNR_SHARED_UNITS`` in the Makefile would name a unit whose two netlists
+are the same, and the bridge build would then take the requester's layout
+after a byte compare of the two netlists. It is empty.
+
+Running it
+----------
+
+``make pnr`` synthesizes both builds and then runs one layout per unit, three
+at a time (``PNR_JOBS``) with four threads each (``PNR_CORES``), the largest
+units first. ``make layout_<build>_<unit>`` runs one layout on the netlist
+that synthesis left, and ``make layout_<build>`` runs every unit of one
+build. Each layout starts from an empty folder ``build/pnr/<build>/<unit>``,
+which holds the flow's results, reports and logs, the routed netlist
+``<unit>.v`` and the figures in ``summary.txt``. At the end ``make pnr``
+prints one table of every unit (``make pnr_table`` prints it again) and fails
+unless every unit passes. The tools behind these targets are listed in
+``tools/README.rst``.
+
+A unit passes when every net is routed, the router leaves no DRC violation,
+neither corner has negative setup or hold slack after extraction of the
+routed layout, and every port but the clock has a min and a max delay of its
+own direction. ``syn/pnr/signoff.tcl`` writes the worst setup and hold end at
+each corner, the count of signal nets without a wire, and the ports and their
+delays as the timer holds them. ``syn/pnr/pnr_report.py`` reads these and the
+router's DRC count, and fails on a missing report, a missing corner or a
+value it cannot read.
+
+Constraints
+-----------
+
+The clock is the 3,000 ps clock of synthesis on ``clk``. Every other port
+has a max and a min delay on a virtual copy of it, ``clk_ports``, whose
+latency follows the arrival of the unit's own clock tree from the floorplan
+on, as if the flops on the far side of the port sat on a tree like ours. The
+min delay is 0 on every port, because a neighbour's flop may sit right at
+the pin. The max delays depend on what the port connects to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port of a unit
+     - Max input or output delay
+   * - Wired straight to a port of the block
+     - 1,200 ps (40 %), as in synthesis
+   * - Between two units, or from the reset register or a tie at the top
+     - 1,500 ps (50 %), unless the crossing has an uneven split
+   * - Between two units, uneven split
+     - the driver's share of the period as the receiver's input delay, the
+       rest as the driver's output delay
+
+So on every crossing the driver's output delay and the receiver's input
+delay add up to one period, and units that meet their constraints alone
+meet the clock together, once the wires between them fit into the margin
+that each side keeps. The layout table checks this sum on every net between
+two units, from the net list that synthesis writes with the unit netlists
+(``build/synth/<build>/unit_nets.tsv``) and the port delays as each layout's
+timer holds them. The block ports are named by pattern for each unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Ports of the block
+   * - ``atl_ingress``
+     - ``axi.*`` (the AW, W and AR channels of the AXI slave), ``src_node``
+   * - ``atl_rob``
+     - ``axi.*`` (the R and B channels)
+   * - ``atl_link``
+     - ``tl_*``, ``lk_*``, ``lp_req``, ``lp_ack``
+   * - ``atl_regs``
+     - ``apb_*``, ``irq``
+   * - ``atl_completer``
+     - ``m_axi.*``, ``src_node``
+
+Synthesis checks these patterns against the connections of the netlist. No
+unit output drives both a port of the block and another unit.
+
+Many unit ports are on combinational paths that pass through a unit, from
+one of its inputs to one of its outputs. Under an even split such a path
+would get no time inside the unit at all, so the interfaces on it are split
+unevenly. The constraint file lists each of these crossings with the driver,
+the receiver, both port names, the driver's share in percent and the reason
+for it, so both sides of a crossing come from one row. A driver port with
+several receivers takes the largest output delay of its rows. The shares
+come from the timing of the crossings in the synthesized netlists of both
+builds, and leave every unit on such a path the same margin. These are the
+longest paths through a unit at the slow corner, without wires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - From, to
+     - Delay (ps)
+   * - ``atl_ort``
+     - ``tx.req_tag`` and ``rsp.evt_tag`` to ``cpl_write.code``, the events,
+       ``abort_*.accepted``, ``strike.strike_valid`` and ``cpl_read.*``
+     - 1,600 to 2,100
+   * - ``atl_ort``
+     - ``rsp.evt_tag`` to ``rsp.verdict``
+     - 1,070 to 1,150
+   * - ``atl_ort``
+     - ``tx.req_tag`` to ``tx.grant`` and ``tx.discard``
+     - 900 to 1,280
+   * - ``atl_health``
+     - ``lookupN.dest`` to ``lookupN.state``, ``hcmd.rd_dest`` to
+       ``hcmd.rd_*``
+     - 700 to 1,050
+   * - ``atl_timeout``
+     - ``tagstate.live`` to ``abort_rd.valid`` and ``abort_wr.valid``
+     - 470 to 500
+   * - ``atl_ingress``
+     - ``rob.rsv_avail`` to ``rob.append_*`` and ``alloc.valid``
+     - 320 to 440
+   * - ``atl_link``
+     - ``cpl_data.beats_m1`` to ``req_data.ready`` and ``cpl_data.ready``
+     - 140 to 250
+   * - ``atl_rsp_match``
+     - ``rsp.ctx_steal`` to ``rsp.ctx_rd_en``, ``rsp.ctx_rd_data`` to the
+       event fields
+     - 120 to 240
+   * - ``atl_completer``
+     - ``rst_n`` to ``inb.ready``
+     - 240
+
+The longest chains of units in one cycle (ingress to table, table to ingress
+and back, completer to registers, link to completer, registers to completer
+and ingress) leave 390 to 460 ps of the period for the wires between units.
+
+``rst_n`` and ``port_en`` come from the reset register at the top, straight
+from its flops, so their input delay is 600 ps (20 %) in every unit. Some
+units pass them on to a ready in the same cycle.
+
+The virtual clock has one latency for both corners, from the soonest
+arrival of the unit's tree at the fast corner to the latest at the slow one,
+so the port checks are the harder ones at both corners. A path from an input
+into a register therefore needs up to that spread (180 to 470 ps in the
+bridge build's link interface) as min delay, which hold repair adds.
+
+The constraint file has one timing exception. A path straight through a
+unit, from an input to an output, is checked against the period less its
+input and output delays alone, without the latency of ``clk_ports``
+(``set_max_delay`` of one period and ``set_min_delay`` of 0, both with
+``-ignore_clock_latency``). Such a path starts and ends at flops of other
+units, whose own port checks already cover their trees. Timed against the
+virtual clock, it would lose the whole latency spread from its setup time
+and need as much again as min delay, for which the splits of the period leave
+no room.
+
+The file also caps the fanout of every net at 32, so that layout builds a
+tree for the few wide enables that synthesis left on one driver.
+
+Floorplan and settings
+----------------------
+
+Every unit runs the stock flow for ASAP7 with the settings below. A setting
+``X`` can be given for one unit as ``X_<unit>`` in ``syn/pnr/config.mk``,
+which is how the few units that differ are set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+     - Reason
+   * - ``CORNERS``
+     - ``WC BC``
+     - Setup and hold are signed off at the slow (0.63 V, 100 C) and the fast
+       (0.77 V, 25 C) corner. ``WC_LIB_FILES`` and ``BC_LIB_FILES`` add the
+       macro libraries to the cell libraries of each corner. Each macro has
+       one Liberty file, so it has the same timing at both.
+   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
+     - ``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46``,
+       ``fakeram_512x8``
+     - The macros that the RAM wrappers pick in either build.
+   * - ``GDS_ALLOW_EMPTY``
+     - ``fake.*``
+     - The platform has abstracts of these macros but no GDS.
+   * - ``CORE_UTILIZATION``
+     - 40 %, 35 % for ``atl_rob``, 30 % for ``atl_ort``, ``atl_ingress`` and
+       ``atl_link``
+     - Leaves the rows room for hold buffers. At 40 % the table found its rows
+       too full for some 600 hold fixes.
+   * - ``CORE_MARGIN``
+     - 2 um
+     - The ports are placed on the die edge, and the units are small enough
+       that their buses need no ring of their own.
+   * - ``IO_PLACER_H``, ``IO_PLACER_V``
+     - M4 and M5, and for ``atl_link`` M4 and M6, M5 and M7
+     - The link interface has 6,574 ports. On M4 and M5 alone, at every
+       second track, they need a die of about 160 um a side, whose clock tree
+       spread so far that hold repair at the ports of the bridge build took
+       over 26,000 buffers. With two layers each way its die is sized by its
+       cells.
+   * - ``MACRO_PLACE_HALO``, ``MACRO_ROWS_HALO_X``
+     - 10 um by 4 um, rows 10 um clear of a macro's sides
+     - Each macro has its pins on M4 in one column along a side (209 pins on
+       the 33.6 um side of a ``fakeregfile_128x64``). The channel in front of
+       them holds no cells and no rows, so no rails and no vias from the rails
+       up to the M5 straps, and is left to the wires out of the pins.
+   * - ``POST_MACRO_PLACE_TCL``
+     - ``syn/pnr/macro_grid.tcl``
+     - Moves each macro by at most half a track so that its pin column has
+       an M5 track 1 nm inside its edge. With the column at other offsets the
+       router left two violations at every supply stub of the macro next to
+       a connected pin (1,919 in the table, which fell to 33 once snapped).
+       The one unit that had routed clean before, the completer, had its
+       macros at this offset by chance.
+   * - ``PLACE_DENSITY``, ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``
+     - 0.60, 0.50 for ``atl_rob``, ``atl_ort`` and ``atl_ingress``, 1 site
+     - The stock density for ASAP7, lower where the macros crowd the
+       routing, with one site of padding to spread the small cells of wide
+       selects.
+   * - ``GLOBAL_PLACEMENT_ARGS``
+     - ``-routability_target_rc_metric 0.7``
+       ``-routability_max_inflation_ratio 5``
+     - Global placement swells the cells of crowded areas until the busiest
+       1 % of the routing grid is at 70 % of its capacity.
+   * - ``POST_CTS_TCL``
+     - ``syn/pnr/hold.tcl``
+     - Repairs hold after the clock tree with up to 60 % more cells as
+       buffers, where the flow stops at 20 %. Every port has a min delay of
+       0 against a virtual clock whose latency spans the soonest arrival at
+       the fast corner and the latest at the slow one, so every input path
+       into a register needs up to that spread as delay. In the link
+       interface that took over 9,000 buffers.
+   * - ``POST_FINAL_REPORT_TCL``
+     - ``syn/pnr/signoff.tcl``
+     - Writes the sign-off reports that ``pnr_report.py`` reads.
+   * - ``NUM_CORES``
+     - 4
+     - Three layouts run side by side on a shared machine.
+
+Tuning runs
+-----------
+
+The settings above were found on layouts of the requester build and of the
+bridge build's link interface and completer from netlists of the RTL before
+its last changes. Those runs tuned the floorplans and do not count as
+attempts. They showed these effects.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Change
+     - Effect
+   * - Even split on every crossing
+     - Every path through a unit failed setup by the length of the path,
+       up to 913 ps in the health manager (``hcmd.rd_strikes``).
+   * - Uneven splits of the crossings
+     - The timeout engine passed at both corners. The health manager failed
+       only on ``lookup2.state``, whose split was then corrected.
+   * - Paths through a unit timed against the virtual clock
+     - The completer's ``pwr.lp_block`` to ``inb.ready`` lost 191 ps of
+       setup to the latency spread (395 ps late, 204 ps early) and needed as
+       much min delay, and ``rsp.ctx_steal`` to ``rx.ready`` in the response
+       matcher failed hold by 22 ps for the same reason.
+   * - 4 um macro halos, unsnapped macros
+     - Detailed routing did not close: 568 violations in the table, 1,541 in
+       the ingress and 3,956 with unrouted nets in the reorder buffer, almost
+       all on M4 at the macros' pin columns.
+   * - 10 um halos and rows clear of the pin columns
+     - 1,919 violations in the table, still at the pin columns.
+   * - Macros snapped to the track grid
+     - 33 violations in the table, at one macro, and 76 in the ingress.
+   * - Link interface with ports on M4 and M5 only
+     - A die of 173 um a side at 12 %. Hold repair at its ports took 9,526
+       buffers in the requester build and 26,269 in the bridge build.
+   * - Link interface with ports on four layers, and a fanout cap of 32
+     - A die sized by its cells at 30 %. A write enable of the bridge
+       build's receive queue that drove 588 macro pins from one buffer
+       (setup -1,516 ps) became a tree and met setup.
