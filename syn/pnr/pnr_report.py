@@ -114,6 +114,17 @@ def max_delays(path):
     return period, delays
 
 
+def port_delay_file(folder, unit):
+    """The port delays as the timer holds them: from the sign-off hook, or,
+    where a layout ended before it, as the flow wrote them back after
+    reading the constraints."""
+    folder, _ = layout_folder(folder)
+    signoff = folder / "reports" / "asap7" / unit / "base" / "atl_port_delays.sdc"
+    if signoff.is_file():
+        return signoff
+    return folder / "results" / "asap7" / unit / "base" / "1_synth.sdc"
+
+
 def crossing_misses(nets_path, folders):
     """Check that the two sides of every crossing between units add up to a period.
 
@@ -142,9 +153,7 @@ def crossing_misses(nets_path, folders):
                 if unit not in folders:
                     raise ReportError(f"no layout of {unit} for the crossing {driver} to {reader}")
                 if unit not in sides:
-                    folder, _ = layout_folder(folders[unit])
-                    sides[unit] = max_delays(folder / "reports" / "asap7" / unit / "base"
-                                             / "atl_port_delays.sdc")
+                    sides[unit] = max_delays(port_delay_file(folders[unit], unit))
                 period, unit_delays = sides[unit]
                 if (port, kind) not in unit_delays:
                     raise ReportError(f"no max {kind} delay on {end}")
