@@ -60,6 +60,7 @@ set uneven_splits {
   {atl_health    lookup1.state          atl_ingress   hl_alloc.state         45 through}
   {atl_health    lookup2.state          atl_ingress   hl_tx.state            40 through}
   {atl_ingress   alloc.gen              atl_ort       alloc.gen              75 through}
+  {atl_ingress   alloc.tag              atl_ort       alloc.tag              55 through}
   {atl_ingress   alloc.tag              atl_timeout   alloc.tag              55 through}
   {atl_ingress   alloc.valid            atl_ort       alloc.valid            65 through}
   {atl_ingress   alloc.valid            atl_timeout   alloc.valid            75 through}

@@ -302,6 +302,8 @@ def table(args):
         budgets.append(f"{build}: {checked - len(misses)} of {checked} crossings between units "
                        "have output and input delays adding up to the period")
         budgets.extend(f"  FAIL: {miss}" for miss in misses[:20])
+        if len(misses) > 20:
+            budgets.append(f"  and {len(misses) - 20} more")
         budget_failed |= bool(misses)
 
     widths = [max(len(line[column]) for line in [header] + lines) for column in range(len(header) - 1)]
