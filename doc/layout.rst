@@ -345,3 +345,365 @@ attempts. They showed these effects.
      - A die sized by its cells at 30 %. A write enable of the bridge
        build's receive queue that drove 588 macro pins from one buffer
        (setup -1,516 ps) became a tree and met setup.
+
+Results
+-------
+
+All figures below come from the first attempt of each unit on the current
+RTL, made with ``make layout_<build>_<unit>`` and read by ``make pnr_table``.
+Slacks are the worst end at each corner after extraction of the routed
+layout, in ps. A layout that ended before its sign-off reports has no
+figures, and the last column says where it ended.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells
+     - Macros
+     - Core (um²)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Result
+   * - ``atl_ingress``
+     - requester
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - 218
+     - none
+     - detailed routing left 218 violations, not extracted
+   * - ``atl_ort``
+     - requester
+     - 65,743
+     - 12
+     - 30,356
+     - +31.1
+     - +51.0
+     - +316.3
+     - -1.8
+     - 0
+     - 0
+     - fails hold at BC
+   * - ``atl_timeout``
+     - requester
+     - 94,779
+     - 8
+     - 27,171
+     - +14.9
+     - +27.1
+     - +303.9
+     - +8.6
+     - 0
+     - 0
+     - pass
+   * - ``atl_health``
+     - requester
+     - 92,941
+     - 0
+     - 24,321
+     - +132.5
+     - +56.4
+     - +258.9
+     - +31.2
+     - 0
+     - 0
+     - pass
+   * - ``atl_rsp_match``
+     - requester
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - not completed
+   * - ``atl_rob``
+     - requester
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - stopped in detailed routing with 4,034 violations
+   * - ``atl_link``
+     - requester
+     - 31,359
+     - 24
+     - 13,624
+     - +140.3
+     - +28.9
+     - +313.2
+     - +11.7
+     - 0
+     - 0
+     - pass
+   * - ``atl_regs``
+     - requester
+     - 12,558
+     - 0
+     - 3,314
+     - +35.2
+     - +34.5
+     - +203.2
+     - +8.8
+     - 0
+     - 0
+     - pass
+   * - ``atl_ingress``
+     - bridge
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - 25
+     - none
+     - detailed routing left 25 violations, not extracted
+   * - ``atl_ort``
+     - bridge
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - not completed
+   * - ``atl_timeout``
+     - bridge
+     - 90,928
+     - 8
+     - 26,878
+     - +11.7
+     - +41.6
+     - +283.8
+     - +9.5
+     - 0
+     - 0
+     - pass
+   * - ``atl_health``
+     - bridge
+     - 93,208
+     - 0
+     - 24,313
+     - +92.9
+     - +67.2
+     - +232.8
+     - +19.2
+     - 0
+     - 0
+     - pass
+   * - ``atl_rsp_match``
+     - bridge
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - not completed
+   * - ``atl_rob``
+     - bridge
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - stopped in detailed routing with 4,543 violations
+   * - ``atl_link``
+     - bridge
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - not completed
+   * - ``atl_regs``
+     - bridge
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - none
+     - not completed
+   * - ``atl_completer``
+     - bridge
+     - 143,102
+     - 10
+     - 43,245
+     - -2.2
+     - +43.4
+     - +72.1
+     - -61.2
+     - 0
+     - 0
+     - fails setup at WC, hold at BC
+
+Attempts
+--------
+
+Every attempt below was made on the current RTL, from the same unit
+netlists. The first attempt of every unit used the settings above. The
+second attempts so far changed the settings of one unit on the command line
+of the layout target, as listed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, build
+     - Attempt
+     - Settings
+     - Outcome
+   * - ``atl_health``, requester and bridge
+     - 1
+     - as above
+     - pass in both builds
+   * - ``atl_timeout``, requester and bridge
+     - 1
+     - as above
+     - pass in both builds
+   * - ``atl_link``, requester
+     - 1
+     - as above
+     - pass
+   * - ``atl_ort``, requester
+     - 1
+     - as above
+     - routed clean, hold -1.8 ps at the fast corner (``tagstate.live[82]``),
+       every other figure met
+   * - ``atl_ort``, requester
+     - 2
+     - ``HOLD_SLACK_MARGIN=20``
+     - ORT2
+   * - ``atl_completer``, bridge
+     - 1
+     - as above
+     - routed clean, setup -2.2 ps at the slow corner (``inb.ready``), hold
+       -61.2 ps at the fast corner (``cpl_data.sop``)
+   * - ``atl_completer``, bridge
+     - 2
+     - ``SETUP_SLACK_MARGIN=30``, ``HOLD_SLACK_MARGIN=30``
+     - routed clean, setup met (+23.4 ps), hold -84.6 ps at the fast corner
+       (``cpl_data.beats_m1[0]``, an output with 15 % of the period for our
+       side, so repair cannot pad it)
+   * - ``atl_ingress``, requester
+     - 1
+     - as above
+     - detailed routing left 218 violations at the macro pin columns, so the
+       layout was not extracted. After global routing: setup -30.1 ps, hold
+       -90.3 ps
+   * - ``atl_ingress``, bridge
+     - 1
+     - as above
+     - detailed routing left 25 violations at the macro pin columns, so the
+       layout was not extracted. After global routing: setup -24.1 ps, hold
+       -69.8 ps
+   * - ``atl_rob``, requester
+     - 1
+     - as above
+     - stopped in detailed routing at the sixth iteration with 4,034
+       violations (3,954 at the fifth), no longer falling. After global
+       routing: setup +0.4 ps, hold -79.5 ps
+   * - ``atl_rob``, bridge
+     - 1
+     - as above
+     - stopped in detailed routing at the sixth iteration with 4,543
+       violations (4,349 at the fifth), no longer falling. After global
+       routing: setup +0.5 ps, hold -138.4 ps
+   * - ``atl_rob``, requester
+     - 2
+     - ``CORE_UTILIZATION_atl_rob=25``, ``PLACE_DENSITY_atl_rob=0.45``
+     - detailed routing ended with 1,000 violations (392 at its best
+       iteration), so the layout was not extracted. After global routing:
+       setup -14.4 ps, hold -165.6 ps
+
+The reorder buffer is the unit that does not route. In both builds and at
+both densities the router was left with about 4,000 violations at the pin
+columns of its 50 macros, nearly all of them spacing to the macros' own M4
+obstruction next to the pins, and the count had stopped falling. After
+global routing and its repair, with estimated parasitics, setup was met
+(+0.4 ps requester, +0.5 ps bridge) and hold was not (-79.5 ps and
+-138.4 ps). A layout at reduced sizes, with the reorder
+buffer's own parameters overridden at synthesis, is the next step, and needs
+an option of the synthesis flow to override a unit's parameters that does
+not exist yet.
+
+Routed netlist test
+-------------------
+
+``make gls_routed_<build>`` puts the routed netlists of the units under the
+top of the build's hierarchical netlist from synthesis, in place of the
+synthesized units, and runs the netlist tests of ``make gls_<build>`` on the
+result, with the ASAP7 cell models and our macro models. The top keeps the
+reset register and its tie cells as synthesized. The stitching script
+(``syn/pnr/stitch_units.py``) fails unless every unit of the build has a
+routed netlist that holds exactly one module of the unit's name, and unless
+the top instantiates each of them. The layouts' filler, tap and decap cells
+have empty models.
+
+It has not been run on either build, because neither build has a routed
+netlist of every unit: the reorder buffer did not route in either build.
+
+What was run and what was not
+-----------------------------
+
+Every unit of both builds was laid out once at full size on the current
+RTL, and the table, the completer and the reorder buffer (requester) a
+second time. The health manager and the timeout engine of both builds and
+the link interface and registers of the requester build pass. No build
+passes as a whole: the reorder buffer does not route in either build, the
+ingress leaves detailed routing with violations at its macro pin columns,
+and the completer misses hold at the fast corner on an output that has 15 %
+of the period for its side, after two attempts. Units marked "not completed"
+in the table had not finished when these figures were taken.
+
+No layout at reduced sizes was run. It needs an option of the synthesis
+flow to override the parameters of one unit, which does not exist yet.
+
+The routed netlist test was not run, because no build has a routed netlist
+of every unit.
+
+The layout constraints were checked on the final netlists of both builds:
+the output and input delays of all 8,163 crossings of the requester build
+and 9,886 of the bridge build add up to the period. That check first found
+one short crossing (``alloc.tag`` from the ingress to the table, 150 ps
+short), whose split was added before the table was laid out.
+
+Note that the layouts keep every intermediate step of the flow, several GB
+per large unit, so ``build/pnr`` of both builds takes about 20 GB.
