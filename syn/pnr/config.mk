@@ -73,5 +73,10 @@ export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = $(call unit_setting,CELL_PAD_IN_SITE
 export GLOBAL_PLACEMENT_ARGS = $(call unit_setting,GLOBAL_PLACEMENT_ARGS,-routability_target_rc_metric 0.7 -routability_max_inflation_ratio 5)
 
 # Clock tree and sign-off
+#
+# The table met hold at the fast corner by 1.8 ps too little on its
+# tagstate outputs with no margin, and passes with repair aiming 20 ps past.
+HOLD_SLACK_MARGIN_atl_ort = 20
+export HOLD_SLACK_MARGIN = $(call unit_setting,HOLD_SLACK_MARGIN,0)
 export POST_CTS_TCL = $(PNR_DIR)hold.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl
