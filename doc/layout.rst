@@ -10,8 +10,8 @@ block past 40,000 cells, and both builds are far past it (about 429,000 cells
 and 121 macros in the requester build, 542,000 cells and 161 macros in the
 bridge build). Laid out whole, the requester build missed four times on
 routing congestion at the bands of macros along the core edges, where the
-wide port buses cross them. A unit has at most a quarter of those cells and
-50 macros, and its own buses only.
+wide port buses cross them. The largest unit, the reorder buffer, has 40 %
+of the requester's cells and 50 of its macros, and its own buses only.
 
 The units are those of the RTL. The reset register and a few tie cells stay
 at the top of each build and are not laid out.
@@ -26,48 +26,48 @@ at the top of each build and are not laid out.
      - Macros, requester / bridge
    * - ``atl_ingress``
      - both
-     - 20,735
-     - 20,718
+     - 21,265
+     - 20,814
      - 27 / 27
    * - ``atl_ort``
      - both
-     - 47,106
-     - 46,572
+     - 47,290
+     - 46,977
      - 12 / 12
    * - ``atl_timeout``
      - both
-     - 76,511
-     - 73,351
+     - 78,142
+     - 77,084
      - 8 / 8
    * - ``atl_health``
      - both
-     - 80,861
-     - 82,563
+     - 78,560
+     - 78,339
      - 0 / 0
    * - ``atl_rsp_match``
      - both
-     - 3,463
      - 3,467
+     - 3,475
      - 0 / 0
    * - ``atl_rob``
      - both
-     - 179,163
-     - 180,210
+     - 169,576
+     - 169,304
      - 50 / 50
    * - ``atl_link``
      - both
-     - 11,493
-     - 21,081
+     - 11,491
+     - 21,096
      - 24 / 54
    * - ``atl_regs``
      - both
-     - 9,621
-     - 9,576
+     - 9,538
+     - 9,573
      - 0 / 0
    * - ``atl_completer``
      - bridge
      - none
-     - 104,238
+     - 105,231
      - 10
 
 The cell counts are those of synthesis. Every unit is synthesized in place,
@@ -291,6 +291,10 @@ which is how the few units that differ are set.
        ``-routability_max_inflation_ratio 5``
      - Global placement swells the cells of crowded areas until the busiest
        1 % of the routing grid is at 70 % of its capacity.
+   * - ``HOLD_SLACK_MARGIN``
+     - 0, 20 ps for ``atl_ort``
+     - The table missed hold at the fast corner by 1.8 ps on its first
+       attempt, and passed with repair aiming 20 ps past.
    * - ``POST_CTS_TCL``
      - ``syn/pnr/hold.tcl``
      - Repairs hold after the clock tree with up to 60 % more cells as
@@ -328,7 +332,7 @@ attempts. They showed these effects.
    * - Paths through a unit timed against the virtual clock
      - The completer's ``pwr.lp_block`` to ``inb.ready`` lost 191 ps of
        setup to the latency spread (395 ps late, 204 ps early) and needed as
-       much min delay, and ``rsp.ctx_steal`` to ``rx.ready`` in the response
+       much min delay, and ``rst_n`` to ``rx.ready`` in the response
        matcher failed hold by 22 ps for the same reason.
    * - 4 um macro halos, unsnapped macros
      - Detailed routing did not close: 568 violations in the table, 1,541 in
@@ -420,16 +424,16 @@ figures, and the last column says where it ended.
      - pass
    * - ``atl_rsp_match``
      - requester
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - not completed
+     - 6,820
+     - 0
+     - 1,280
+     - +224.3
+     - +30.2
+     - +348.9
+     - +10.0
+     - 0
+     - 0
+     - pass
    * - ``atl_rob``
      - requester
      - none
@@ -480,16 +484,16 @@ figures, and the last column says where it ended.
      - detailed routing left 25 violations, not extracted
    * - ``atl_ort``
      - bridge
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - not completed
+     - 65,058
+     - 12
+     - 30,272
+     - +41.1
+     - -16.5
+     - +309.3
+     - +3.6
+     - 2
+     - 0
+     - fails hold at WC, router DRC violations
    * - ``atl_timeout``
      - bridge
      - 90,928
@@ -516,16 +520,16 @@ figures, and the last column says where it ended.
      - pass
    * - ``atl_rsp_match``
      - bridge
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - not completed
+     - 6,630
+     - 0
+     - 1,280
+     - +222.3
+     - +26.0
+     - +348.9
+     - +10.5
+     - 0
+     - 0
+     - pass
    * - ``atl_rob``
      - bridge
      - none
@@ -540,28 +544,28 @@ figures, and the last column says where it ended.
      - stopped in detailed routing with 4,543 violations
    * - ``atl_link``
      - bridge
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - not completed
+     - 62,448
+     - 54
+     - 28,696
+     - +3.9
+     - +17.8
+     - +79.7
+     - -46.6
+     - 0
+     - 0
+     - fails hold at BC
    * - ``atl_regs``
      - bridge
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - not completed
+     - 12,803
+     - 0
+     - 3,323
+     - +28.2
+     - +28.2
+     - +199.4
+     - +8.4
+     - 0
+     - 0
+     - pass
    * - ``atl_completer``
      - bridge
      - 143,102
@@ -598,10 +602,24 @@ of the layout target, as listed.
      - 1
      - as above
      - pass in both builds
-   * - ``atl_link``, requester
+   * - ``atl_link``, ``atl_regs``, ``atl_rsp_match``, requester
      - 1
      - as above
      - pass
+   * - ``atl_regs``, ``atl_rsp_match``, bridge
+     - 1
+     - as above
+     - pass
+   * - ``atl_link``, bridge
+     - 1
+     - as above
+     - routed clean, hold -46.6 ps at the fast corner (``inb.hdr[72]``),
+       every other figure met
+   * - ``atl_link``, bridge
+     - 2
+     - ``HOLD_SLACK_MARGIN=20``
+     - routed clean, hold -55.4 ps at the fast corner (``inb.hdr[9]``, an
+       output with 15 % of the period for our side), every other figure met
    * - ``atl_ort``, requester
      - 1
      - as above
@@ -610,7 +628,13 @@ of the layout target, as listed.
    * - ``atl_ort``, requester
      - 2
      - ``HOLD_SLACK_MARGIN=20``
-     - ORT2
+     - pass: setup +19.5 ps and +307.7 ps, hold +51.8 ps and +14.0 ps at the
+       slow and fast corner, no DRC violation, every net routed
+   * - ``atl_ort``, bridge
+     - 1
+     - as above, without the hold margin
+     - two router violations (end-of-line keep-out), hold -16.5 ps at the
+       slow corner, every other figure met
    * - ``atl_completer``, bridge
      - 1
      - as above
@@ -683,18 +707,24 @@ netlist of every unit: the reorder buffer did not route in either build.
 What was run and what was not
 -----------------------------
 
-Every unit of both builds was laid out once at full size on the current
-RTL, and the table, the completer and the reorder buffer (requester) a
-second time. The health manager and the timeout engine of both builds and
-the link interface and registers of the requester build pass. No build
-passes as a whole: the reorder buffer does not route in either build, the
-ingress leaves detailed routing with violations at its macro pin columns,
-and the completer misses hold at the fast corner on an output that has 15 %
-of the period for its side, after two attempts. Units marked "not completed"
-in the table had not finished when these figures were taken.
+Every unit of both builds was laid out at full size on the current RTL, and
+the table (requester), the completer, the link interface (bridge) and the
+reorder buffer (requester) a second time. These pass: the health manager,
+the timeout engine, the registers and the response matcher of both builds,
+the link interface of the requester build, and the table of the requester
+build at its second attempt, whose hold margin of 20 ps is now its setting.
+No build passes as a whole. The reorder buffer does not route in either
+build, and the ingress leaves detailed routing with violations at its macro
+pin columns in both. The completer and the bridge build's link interface
+miss hold at the fast corner after two attempts, each on an output that has
+15 % of the period for its side, so repair cannot pad it. The bridge build's
+table was left with two router violations and a hold miss of 16.5 ps at the
+slow corner on its first attempt.
 
 No layout at reduced sizes was run. It needs an option of the synthesis
-flow to override the parameters of one unit, which does not exist yet.
+flow to override the parameters of one unit, which does not exist yet. The
+second attempts of the reorder buffer (bridge), the ingress (both builds)
+and the table (bridge) were not run.
 
 The routed netlist test was not run, because no build has a routed netlist
 of every unit.
