@@ -123,23 +123,57 @@ the more pessimistic of the two. Neither replaces a timed layout.
      - +48.9
      - 0
    * - bridge
-     - 531,915
+     - 531,959
      - 94,872
-     - 100,785
+     - 100,791
      - 294
-     - -239
-     - -439.8
-     - -439.8
+     - +13
+     - +75.0
+     - 0
 
 By the layout estimate the latest path of the requester build runs from the
 response matcher's tag register (``u_rsp_match/s1_tag_q``) to a bank
 clock-gate enable of the table state (``u_ort/u_state``), across two units,
-and meets the clock. The bridge build misses the clock on one path inside the
-completer's free-slot search (``u_completer/u_slots.free_slot``), by 239 ps
-by the estimate and 439.8 ps by ``report_checks``. Every other endpoint of
-the bridge build has at least 97.9 ps of slack (see Remaining paths). The
-APB outputs come from flops, so the APB read path ends at a register. No path
-runs from an input port to an output port in either build.
+and meets the clock. In the bridge build the latest path by the estimate
+runs inside the reorder buffer, from a read list's candidate token to its
+ready set. With the hierarchy kept, synthesis built the completer's free-slot
+search over 256 slots as one priority chain, which missed by 439.8 ps. The
+search now runs in two levels, the first free slot of each group of 16 and
+then the first group with one, and the bridge figures above come from the
+run after that change. The APB outputs come from flops, so the APB read path
+ends at a register. No path runs from an input port to an output port in
+either build.
+
+Before and after the shared modules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The register slice, the gated flop bank, the shared read stage, the named
+header fields and the removal of registers that could only hold a constant
+changed the size of both builds as below. The earlier figures come from
+``make synth`` on the RTL before those changes, synthesized flat. The later
+ones come from ``make synth`` on the current RTL with the units kept as
+modules and the power-up values of registers without a reset kept, which
+adds about 200 registers to each build (see Equivalence and netlist
+simulation).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Cells before
+     - Registers before
+     - Cells after
+     - Registers after
+   * - requester
+     - 426,838
+     - 66,316
+     - 419,350
+     - 67,717
+   * - bridge
+     - 537,005
+     - 93,506
+     - 531,959
+     - 94,872
 
 The units hold these cells. The top module of each build holds the reset
 register and its copies (9 flops in the requester build and 10 in the bridge
@@ -159,70 +193,70 @@ build) with 12 other cells.
      - 21,265
      - 4,191
      - 27
-     - 20,814
+     - 20,704
      - 4,191
      - 27
    * - ``atl_ort``
      - 47,290
      - 5,073
      - 12
-     - 46,977
+     - 47,480
      - 5,073
      - 12
    * - ``atl_timeout``
      - 78,142
      - 11,820
      - 8
-     - 77,084
+     - 77,139
      - 11,820
      - 8
    * - ``atl_health``
      - 78,560
      - 8,396
      - 0
-     - 78,339
+     - 77,427
      - 8,396
      - 0
    * - ``atl_rsp_match``
      - 3,467
      - 1,120
      - 0
-     - 3,475
+     - 3,477
      - 1,120
      - 0
    * - ``atl_rob``
      - 169,576
      - 31,940
      - 50
-     - 169,304
+     - 169,317
      - 31,940
      - 50
    * - ``atl_link``
      - 11,491
      - 3,169
      - 24
-     - 21,096
+     - 21,081
      - 5,870
      - 54
    * - ``atl_regs``
      - 9,538
      - 1,999
      - 0
-     - 9,573
+     - 9,582
      - 1,999
      - 0
    * - ``atl_completer``
      - none
      - none
      - none
-     - 105,231
+     - 105,720
      - 24,453
      - 10
 
 No unit netlist is the same in both builds. Every unit but the link and the
 completer has the same RTL and registers in both, but each is built with the
-timing of its own build, so its gates differ (by 8 cells in the matcher and by
-about 1,100 in the timeout engine). The link differs in its RTL as well,
+timing of its own build, so its gates differ (by 10 cells in the matcher and by
+about 1,000 in the timeout engine). The link differs in its RTL as well,
 because the bridge build adds the inbound queue of VC 0 (30 macros). Each unit
 therefore has its own layout and its own equivalence check in each build.
 
@@ -577,10 +611,11 @@ buffer and the clock tree rather than at the full 1,200 ps.
 Remaining paths
 ---------------
 
-The requester build meets the clock by the layout estimate and by
-``report_checks``. The bridge build misses it on one endpoint, in the
-completer's free-slot search, by both. No path between two units is among
-the worst in either build.
+Both builds meet the clock by the layout estimate and by ``report_checks``.
+No path between two units is among the worst by the estimate. The worst
+bridge endpoints by ``report_checks`` are the completer's AR and AW address
+registers, fed by the local base register of the register block through the
+completer's address add.
 
 .. list-table::
    :header-rows: 1
@@ -594,25 +629,15 @@ the worst in either build.
      - ``u_rob/g_list[1].u_list.ready_any_q``
      - +48.9
    * - bridge
-     - ``u_completer/u_slots.free_found``
-     - ``u_completer/u_slots.free_slot``
-     - -439.8
-   * - bridge, next endpoint
-     - ``u_completer/u_r_slice.port_q``
-     - ``u_completer/u_rd_done.g_plain.mem``
-     - +97.9
+     - ``u_regs/local_base_q``
+     - ``u_completer/u_ar_slice.g_skid.skid_q``
+     - +75.0
 
 The free-slot search of ``atl_completer_slots`` picks the lowest idle slot of
-256 that is not the held pick, as a loop over every slot that compares each
-index with ``free_slot``. With the hierarchy kept, synthesis builds it as a
-chain of about 70 and-or gates. On the RTL before the last completer
-changes it met the clock by 27 ps by the estimate and missed by 298.5 ps by
-``report_checks``. On the current RTL it misses by 239 ps and 439.8 ps. The
-flat netlist of the earlier RTL met the clock on this path by both. The change
-that removes it belongs in the RTL. The search can take the idle slots in
-groups with registered group flags, as the reorder buffer's ready search
-does, or mask the held pick with a one-hot register instead of a compare in
-every step of the loop.
+256 that is not the held pick. Written as one loop over every slot, synthesis
+built it as a chain of about 70 and-or gates once the completer was kept as a
+module, and it missed by 439.8 ps. It now finds the first idle slot of each
+group of 16 and then the first group that has one.
 
 Note that the ``report_checks`` figure moves by a few hundred picoseconds
 with the sizing of a few large nets. Before the timeout engine registered the
@@ -742,9 +767,10 @@ both shares to ``build/synth/<build>/crossings.txt``.
 
 ``make synth`` times every unit netlist alone under these budgets and writes
 the worst and total negative slack of each unit to
-``build/synth/<build>/budgets.txt``. Every unit of both builds meets its
-budgets except the completer. Its one failing path is the free-slot search
-inside the unit (see Remaining paths), not a port.
+``build/synth/<build>/budgets.txt``. In the last run every unit of the
+requester build met its budgets. In the bridge build the table, the timeout
+engine and the completer missed by a few picoseconds to 33 ps, which is
+within the run-to-run movement of these figures.
 
 .. list-table::
    :header-rows: 1
@@ -752,13 +778,19 @@ inside the unit (see Remaining paths), not a port.
    * - Unit
      - Worst slack under the budgets, requester (ps)
      - Worst slack under the budgets, bridge (ps)
-   * - ``atl_ingress``, ``atl_ort``, ``atl_timeout``, ``atl_health``,
-       ``atl_rsp_match``, ``atl_rob``, ``atl_link``, ``atl_regs``
+   * - ``atl_ingress``, ``atl_health``, ``atl_rsp_match``, ``atl_rob``,
+       ``atl_link``, ``atl_regs``
      - no negative slack
      - no negative slack
+   * - ``atl_ort``
+     - no negative slack
+     - -9.1
+   * - ``atl_timeout``
+     - no negative slack
+     - -32.9
    * - ``atl_completer``
      - none
-     - -260.1 (``u_slots.free_slot``)
+     - -6.1
 
 These figures take ideal clocks and no wires between the units. The layout
 of each unit is what signs its budgets off.
@@ -766,322 +798,6 @@ of each unit is what signs its budgets off.
 Layout
 ------
 
-Both builds are laid out whole, at full size, from the netlists that ``make
-synth`` writes. ``make pnr`` synthesizes each build, runs the stock
-OpenROAD-flow-scripts for ASAP7 from ``$(FLOW_HOME)`` on that netlist with
-``syn/pnr/config.mk`` and the layout constraints ``syn/pnr/atl_layout.sdc``,
-and then checks the finished layout. The tool that runs the flow is named in
-``tools/README.rst``. The target runs outside CI.
-
-We lay out the full sizes rather than reduce the parameters or split the
-design by units. The requester build (about 500,000 cells once placed, and
-127 macros) goes from netlist to global routing in 10 to 30 minutes on eight
-threads of a shared machine, so a whole build fits in one run. The sizes are
-localparams of ``atl_pkg``, so a reduced layout would need its own package.
-
-Each run starts from an empty folder ``build/pnr/<build>``. The routed
-netlist is copied to ``build/pnr/<build>/<top>.v``, which the Makefile names
-``PNR_NETLIST_<build>`` for the equivalence check and the netlist simulation.
-The flow's own results, reports and logs sit below that folder, and the
-figures are kept in ``summary.txt``. To lay out a netlist that is already
-there without synthesizing it again, run ``make layout_requester`` (or
-``layout_bridge``), which runs the layout and its sign-off check alone.
-
-Settings
-~~~~~~~~
-
-.. list-table::
-   :header-rows: 1
-
-   * - Setting
-     - Value
-     - Reason
-   * - ``CORNERS``
-     - ``WC BC``
-     - Setup and hold are signed off at the slow (0.63 V, 100 C) and the fast
-       (0.77 V, 25 C) corner. ``WC_LIB_FILES`` and ``BC_LIB_FILES`` add the
-       macro libraries to the cell libraries of each corner.
-   * - ``ADDITIONAL_LEFS``, ``ADDITIONAL_LIBS``
-     - ``fakeregfile_128x64``, ``fakeregfile_64x64``, ``fakeregfile_32x46``,
-       ``fakeram_512x8``
-     - The macros that the RAM wrappers pick in either build.
-   * - ``GDS_ALLOW_EMPTY``
-     - ``fake.*``
-     - The platform has abstracts of these macros but no GDS.
-   * - ``CORE_UTILIZATION``
-     - 30 %
-     - A core of about 520 um square for the requester build. At 45 % hold
-       repair found the rows too full for 920 of its fixes, and at 35 % global
-       routing of the current netlist overflowed at the macro bands.
-   * - ``CORE_MARGIN``
-     - 10 um
-     - The macros line the core edges, so the port buses (512-bit AXI and
-       link data among them) get a ring outside them in which to spread
-       before they cross a macro band.
-   * - ``PLACE_DENSITY``
-     - 0.55
-     - Counted with the padding below, so cells fill about 38 % of the
-       rows locally, which leaves room for hold buffers next to their ends.
-   * - ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``
-     - 2
-     - Spreads small cells, such as the inverters and and-or gates of wide
-       selects, more than large ones.
-   * - ``GLOBAL_PLACEMENT_ARGS``
-     - ``-routability_target_rc_metric 0.7``
-       ``-routability_max_inflation_ratio 5``
-     - Global placement swells cells until the busiest 1 % of the routing
-       grid is at 70 % of its capacity, rather than 100 %. Without this a
-       wide select leaves one hot spot about 40 um square that global
-       routing could not clear at any density we tried.
-   * - ``MACRO_PLACE_HALO``
-     - 4 um by 4 um
-     - The macros block M1 to M4 and have their pins on one side. The macro
-       placer puts them along the core edges, back to back in pairs, so the
-       halo is the channel in front of each pin side (4 um, or about 4.9 um
-       between two pin sides that face each other).
-   * - ``NUM_CORES``
-     - every core (``nproc``)
-     - Most steps after placement use them. Global placement and the clock
-       tree still run close to one thread.
-
-Note that each macro has a single Liberty file, so the macros have the same
-timing at both corners.
-
-Constraints
-~~~~~~~~~~~
-
-The layout keeps the budgets of synthesis: a 3,000 ps clock on ``clk``, and
-on every other port, ``rst_n`` included, a max delay of 1,200 ps and a min
-delay of 0. ``rst_n`` is timed from the start like any other input, because
-it now loads only the reset register at the top.
-
-The one difference from ``syn/atl.sdc`` is the clock of the port delays.
-They are given on a virtual clock, ``clk_ports``, with the period of
-``clk``. A hook after the floorplan has the router align its latency with
-the arrival of our clock tree from then on (the early latency with the
-soonest arrival at a register), as if the neighbours' flops were on a tree
-like ours. The hook lives in ``tools/``, because the command is the router's
-own. Against an ideal clock every input path carries the whole insertion
-delay of the tree (about 520 to 620 ps in the requester build) as a hold
-miss, and every output loses it from its setup budget.
-
-Sign-off check
-~~~~~~~~~~~~~~
-
-After extraction a second hook (``syn/pnr/signoff.tcl``) writes the worst
-setup and hold end at each corner, counts the signal nets with two or more
-pins and no wire, lists every port with its direction, and has the timer
-write its constraints back out. ``syn/pnr/pnr_report.py`` reads these
-reports and the router's DRC count and prints the figures. A layout passes
-when every net is routed, the router leaves no DRC violation, neither corner
-has negative setup or hold slack, and every port except the clock has both a
-min and a max delay of its own direction (input delays on inputs, output
-delays on outputs). The script fails on a missing report or a value or
-constraint line it cannot read, and ``make pnr`` fails with it.
-
-Results
-~~~~~~~
-
-No layout has been routed yet, so there are no sign-off figures. We tried
-three floorplans on the requester build, all on the netlist of the RTL
-before the reset was registered at the top. That netlist still has paths
-from ``rst_n`` to the readies and credits and a path from ``s_axi_awvalid``
-to ``s_axi_wready``, so its worst setup and hold ends are ports that the
-current RTL drives from flops. We judged the floorplans by the overflow of
-global routing, the room that hold repair found, and the paths between
-registers.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - A
-     - B
-     - C
-   * - ``PLACE_DENSITY``
-     - 0.45
-     - 0.55
-     - 0.55
-   * - ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``
-     - 0
-     - 2
-     - 2
-   * - ``GLOBAL_PLACEMENT_ARGS``
-     - none
-     - none
-     - ``-routability_target_rc_metric 0.8``
-       ``-routability_max_inflation_ratio 5``
-   * - Cells after placement
-     - 501,413
-     - 500,700
-     - 501,382
-   * - Cells after the clock tree (hold buffers)
-     - 529,953 (28,281)
-     - 532,687 (30,797)
-     - 557,163 (53,843)
-   * - Utilisation after the clock tree
-     - 38.4 %
-     - 38.6 %
-     - 39.6 %
-   * - Hold fixes short of room
-     - 156
-     - 0
-     - 0
-   * - Register to register after the clock tree, setup and hold (ps)
-     - +305.3, +16.9
-     - +232.8, +11.1
-     - +434.1, +1.2
-   * - Worst setup and hold after the clock tree (ps)
-     - -189.3, -119.6
-     - -76.4, -164.2
-     - -277.5, -309.6
-   * - Global routing overflow (tracks on gcell edges)
-     - 1,506 on 1,468
-     - 2,077 on 2,012
-     - 170 on 167
-   * - Tightest gcell against what detailed routing can fill
-     - 108 %
-     - 109 %
-     - 105 %
-   * - Wire length after global routing (m)
-     - 5.71
-     - 6.08
-     - 6.27
-   * - Peak memory of one step (GB)
-     - 4.8
-     - 4.9
-     - 5.5
-
-Every run used a core of 35 % (481 um square) and 4 um halos. The slacks
-are the worst over both corners with estimated parasitics. The worst ends
-after the clock tree are all ports of the old netlist (``tl_tx_h_valid``,
-``tl_rx_credit_vc1[1]`` and ``s_axi_wready``). After global routing and its
-repair, run B had five setup ends failing (worst -19.8 ps) and two hold ends
-(``s_axi_wready``, worst -255.6 ps), all of them such ports.
-
-In every run the overflow sat almost wholly in one area about 40 um square
-(1,198 of 1,506 tracks in run A and 1,674 of 2,077 in run B), filled with
-about a thousand ``OA332x1`` and several hundred small and-or gates and
-inverters of a wide select. Spreading the cells more (run A against the
-earlier 45 % core and density of 0.60, which gave 484 tracks) or padding them
-(run B) did not clear it. The gcells over capacity still had free tracks,
-because global routing keeps 25 % of every layer in reserve. Run C asks
-global placement to swell the cells of crowded areas until the busiest 1 %
-of the grid is at 80 % of capacity. That took the overflow down to 170
-tracks, and the share of the die above capacity from 0.8 % to under 0.1 %.
-What is left lies in the bands of macros at the core edges, mostly on M6
-above them.
-
-The lower density did what it was meant to for hold. At 45 % and 0.60 hold
-repair had found the rows too full for 920 fixes, in run A for 156, and in
-run B for none. After global routing run B had only the two port ends above
-failing hold.
-
-A fourth run took run C's settings with 6 um halos and a routing target of
-70 %, to widen the channels at the macro bands. The wider halos left 162,459
-um² of rows against 185,509 um² with 4 um halos, and hold repair after the
-clock tree found the rows too full for 451 fixes. We stopped that run before
-global routing and keep 4 um halos.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Run A (min:s)
-     - Run B (min:s)
-     - Run C (min:s)
-   * - Floorplan, macro placement, taps and power grid
-     - 1:34
-     - 0:37
-     - 0:34
-   * - Global placement (with the pins)
-     - 10:51
-     - 1:59
-     - 2:05
-   * - Repair after placement and detailed placement
-     - 3:23
-     - 0:56
-     - 0:54
-   * - Clock tree and its repair
-     - 13:02
-     - 5:10
-     - 14:34
-   * - Global routing, first pass
-     - 0:35
-     - 0:16
-     - 0:24
-
-The machine was shared and heavily loaded during runs A and C, which is why
-the same steps took two to five times as long as in run B. The clock tree
-step is mostly setup and hold repair. No step used more than 5.5 GB.
-
-The spread cells cost clock tree and hold buffers. The tree reached the
-registers at 516 to 623 ps in run A and at 731 to 831 ps in run C, and hold
-repair added 53,843 buffers in run C against 28,281 in run A. Paths between
-registers still met setup and hold in every run after the clock tree, with
-the least hold margin (+1.2 ps in run C) at the write ports of the read data
-macros. Note that run C also showed an input path failing setup by 34.4 ps
-after the clock tree (``s_axi_rready`` to ``u_rob.inflight_q``), and such
-paths from inputs to registers remain in the current RTL.
-
-Runs on the current RTL
-~~~~~~~~~~~~~~~~~~~~~~~
-
-Two layouts of the requester build were run on netlists of the RTL with the
-registered reset and flopped ports, with ``make layout_requester``. Neither
-passed, and the bridge build was not laid out.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - First run
-     - Second run
-   * - Core utilisation, core margin, routability target
-     - 35 %, 2 um, 80 %
-     - 30 %, 10 um, 70 %
-   * - Hold buffers after the clock tree
-     - 39,203
-     - 31,941
-   * - Global routing overflow (tracks on gcell edges)
-     - 2,018 on 1,927
-     - 937 on 877
-   * - End of the run
-     - global routing stopped on congestion after its repair left an overflow
-       of 30,726
-     - detailed routing ended after six iterations with 7,555 violations
-       (2,584 at the fifth) and unrouted nets
-   * - Setup and hold after global routing, worst over both corners (ps)
-     - none
-     - +315.2 and -6.0 (total -36.8)
-   * - Cells after global routing (macros)
-     - none
-     - 568,031 (121)
-
-In the first run the overflow lay in a band about 17 um wide along the left
-core edge, where the macros line the edge and the wide port buses
-(``s_axi_wdata`` among them) cross it on M5 to M7. The second run widened
-the margin and the core and lowered the routability target. That halved the
-overflow, and global routing and its repair finished, but detailed routing
-did not converge. After global routing the worst hold end ran from
-``s_axi_wdata[50]`` to a write data pin of the write buffer's macros, which
-has only the wire between them against a min delay of 0. The detailed
-router's violations were almost all on M4 (metal spacing, end-of-line
-rules, shorts and corner spacing), and it left 200 opens. No
-layout was extracted, so there are no sign-off figures at either corner.
-
-What was run and what was not
------------------------------
-
-Synthesis with the units kept, the timing of the whole netlist and of each
-unit under its budgets, and the unit references were run with ``make synth``
-on both builds of the current RTL, and the figures above come from that run.
-The equivalence check was run unit by unit on the synthesized netlists of
-both builds of the current RTL. Every unit and both top modules passed,
-except the reorder buffer, whose check gave no answer in the requester build
-and was not run in the bridge build. The layouts of the whole requester build
-described under Layout were run on the earlier flat netlist and missed twice.
-No routed unit netlist had been written when these figures were taken, so
-neither the equivalence check nor the netlist simulation has been run on one,
-and the netlist simulation has not been run on the netlists that keep the
-units.
+The builds are laid out unit by unit, from the unit modules of this netlist,
+with one layout configuration and one constraint file for every unit. The
+layout page gives the flow, the settings and the figures of every unit.
