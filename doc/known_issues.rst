@@ -22,11 +22,22 @@ Missed targets and steps not run
    * - Item
      - State and reason
    * - Layout (``make pnr``)
-     - Missed after two attempts on the current RTL. The requester build was laid out whole twice. The first run stopped in global routing on congestion (2,018 tracks of overflow at the macro band along one core edge). The second, with a 30 % core, a 10 um core margin and a routability target of 70 %, finished global routing with 937 tracks of overflow, setup met by 315.2 ps and hold missed by 6.0 ps (at an input port into a macro), but detailed routing ended with 7,555 violations, almost all on M4, and unrouted nets. The bridge build was not laid out. No build has sign-off figures at either corner.
+     - Not passed. The builds are laid out unit by unit at full size, and 9 of the 17 unit layouts pass at both corners: health, timeout, matcher and registers in both builds, and the link and the table in the requester build. The misses, with the best attempt of each (setup WC, hold WC, setup BC, hold BC in ps):
+
+       * bridge ``atl_link``, two attempts: +3.9, +17.8, +79.7, -46.6, with no DRC violation and no unrouted net.
+       * bridge ``atl_completer``, two attempts on the netlist before the free-slot search change: -2.2, +43.4, +72.1, -61.2 (the second attempt met setup, +23.4, and missed hold by 84.6). It has not been laid out on the current netlist.
+       * bridge ``atl_ort``, one attempt: hold WC -16.5 and 2 router DRC violations.
+       * ``atl_ingress``, one attempt in each build: the router left shorts (218 violations in the requester build, 25 in the bridge), so no routed timing exists. After global routing, setup -30.1 and hold -90.3 (requester).
+       * requester ``atl_rob``, two attempts: detailed routing stopped at about 4,000 violations against the macros' M4 obstruction, and at 1,000 with a 25 % core. After global routing, setup +0.4 and hold -79.5 (first attempt).
+       * bridge ``atl_rob``, one attempt: 4,543 violations when it was stopped.
+
+       The hold misses are at outputs with small budgets at the fast corner, where one virtual clock latency serves both corners. No unit was laid out at reduced size, because synthesis has no option yet to override one unit's parameters. The routed units have not been stitched and simulated, because the reorder buffer and ingress have no routed netlist.
    * - Equivalence of the netlists (``make equiv_requester``, ``make equiv_bridge``)
-     - Not passed. On the synthesized requester netlist the check reported one difference, at ``wdata_in[63]`` of the first ``u_ort.u_ctx`` tile in the first cycle after reset, and left 418,106 compare points undecided when its budget of 3,600 s ran out (9.8 GB). Replayed in the simulator, the RTL shows X on that bit (an ingress stage register with no reset that can only ever load 0) and the netlist 0, because synthesis chose that power-up value. The tile is not written then, so neither side is wrong, but the proof needs synthesis to keep power-up values or the check to accept them, and a proof unit by unit to finish. ``make equiv_bridge`` was not run, and no routed netlist exists to check.
+     - Not passed. Each unit of the synthesized netlists is checked alone. In the requester build the top and every unit pass except ``atl_rob``, whose check ended without an answer after 2,824 s. The check reports unset registers and X in the RTL, most likely from reads of the reorder buffer's 576-entry token arrays at a token index past their end, which the RTL leaves undefined. In the bridge build the top and every unit but ``atl_rob`` passed, ``atl_rob`` was not run, and ``atl_completer`` was proved on its netlist before the free-slot search change. No routed netlist of the reorder buffer or ingress exists, and no routed unit has been checked.
+   * - Netlist simulation of the hierarchical netlists
+     - ``make gls_requester`` and ``make gls_bridge`` last passed on the flat netlists of the earlier RTL. Their figures on the netlists that keep the units are given in the README where they were run.
    * - Hold timing and the fast corner
-     - No layout reached extraction, so hold and the fast corner have been timed only with estimated parasitics, in the layout runs of the requester build.
+     - Routed parasitics exist only for the unit layouts that finished.
    * - ``.ci/run`` time
      - The aim is about half an hour. The last ``.ci/run`` took 67 minutes on 8 cores, but a second ``.ci/run``, a layout and two netlist simulations shared the machine, so its time alone is not known. ``idle_target`` now runs its eight simulations side by side in make's job pool, and its longest target is ``perf_bridge`` (27 minutes in that run).
 
