@@ -33,9 +33,7 @@ Missed targets and steps not run
 
        The hold misses are at outputs with small budgets at the fast corner, where one virtual clock latency serves both corners. No unit was laid out at reduced size, because synthesis has no option yet to override one unit's parameters. The routed units have not been stitched and simulated, because the reorder buffer and ingress have no routed netlist.
    * - Equivalence of the netlists (``make equiv_requester``, ``make equiv_bridge``)
-     - Not passed. Each unit of the synthesized netlists is checked alone. In the requester build the top and every unit pass except ``atl_rob``, whose check ended without an answer after 2,824 s. The check reports unset registers and X in the RTL, most likely from reads of the reorder buffer's 576-entry token arrays at a token index past their end, which the RTL leaves undefined. In the bridge build the top and every unit but ``atl_rob`` passed, ``atl_rob`` was not run, and ``atl_completer`` was proved on its netlist before the free-slot search change. No routed netlist of the reorder buffer or ingress exists, and no routed unit has been checked.
-   * - Netlist simulation of the hierarchical netlists
-     - ``make gls_requester`` and ``make gls_bridge`` last passed on the flat netlists of the earlier RTL. Their figures on the netlists that keep the units are given in the README where they were run.
+     - Not passed. Each unit of the synthesized netlists is checked alone. In the requester build the top and every unit pass except ``atl_rob``, whose check ended without an answer after 2,824 s. The check reports unset registers and X in the RTL, most likely from reads of the reorder buffer's 576-entry token arrays at a token index past their end, which the RTL leaves undefined. In the bridge build the top and every unit but ``atl_rob`` passed, ``atl_rob`` was not run. The bridge ``atl_completer`` passes on its netlist after the free-slot search change (296 s). No routed netlist of the reorder buffer or ingress exists, and no routed unit has been checked.
    * - Hold timing and the fast corner
      - Routed parasitics exist only for the unit layouts that finished.
    * - ``.ci/run`` time
