@@ -489,10 +489,10 @@ stopped without a verdict, after 42 and 17 minutes, to free the machine for
 the current RTL, and the link, the registers and the completer of the bridge
 build were not run on that RTL.
 
-``make gls_requester`` and ``make gls_bridge`` were last run on the flat
-netlists of the earlier synthesis, where both tests passed (15 and 32 min,
-at about one to two clock cycles per second). They have not been run on the
-netlists that keep the units.
+``make gls_requester`` and ``make gls_bridge`` pass on the netlists that keep
+the units, both tests in each build (148 s and 185 s of simulator run time).
+The bridge ``atl_completer`` was checked again after the free-slot search
+change and passes (296 s).
 
 A first run of the requester units, on a netlist synthesized before
 synthesis kept the power-up values of registers without a reset, found one
