@@ -37,7 +37,7 @@ A coverage point is counted once per source position, so instances and parameter
 Results
 -------
 
-The figures below come from the run of ``make coverage`` inside ``.ci/run``, over the unit benches and the top-level targets of both builds, with the exclusions applied. The table's abort-code function now has a single exit, and Verilator counts its PENDING and timeout arms as taken, so ``atl_ort`` is covered in full. All 34 cover points were hit, the fewest being ``c_stage_mark_dropped`` (1 hit) and ``c_response_meets_timeout`` (3). The new point ``c_discard_without_send`` (a TX head discarded in a cycle where it could not launch) was hit 70 times.
+The figures below come from the run of ``make coverage`` inside ``.ci/run``, over the unit benches and the top-level targets of both builds, with the exclusions applied. The register slice, the gated flop bank and the read stage are counted under common, where their own unit benches and every unit that uses them reach them. All 34 cover points were hit, the fewest being ``c_stage_mark_dropped`` (1 hit) and ``c_response_meets_timeout`` (3).
 
 .. list-table::
    :header-rows: 1
@@ -46,11 +46,11 @@ The figures below come from the run of ``make coverage`` inside ``.ci/run``, ove
      - Lines
      - Branches
    * - common
-     - 109 of 112 (97.3%)
-     - 60 of 62 (96.8%)
+     - 150 of 153 (98.0%)
+     - 83 of 84 (98.8%)
    * - completer
-     - 328 of 331 (99.1%)
-     - 123 of 126 (97.6%)
+     - 333 of 335 (99.4%)
+     - 100 of 102 (98.0%)
    * - health
      - 201 of 201 (100%)
      - 76 of 78 (97.4%)
@@ -58,8 +58,8 @@ The figures below come from the run of ``make coverage`` inside ``.ci/run``, ove
      - 291 of 291 (100%)
      - 120 of 120 (100%)
    * - link
-     - 232 of 232 (100%)
-     - 129 of 130 (99.2%)
+     - 236 of 236 (100%)
+     - 130 of 132 (98.5%)
    * - ort
      - 169 of 169 (100%)
      - 80 of 80 (100%)
@@ -67,17 +67,17 @@ The figures below come from the run of ``make coverage`` inside ``.ci/run``, ove
      - 331 of 331 (100%)
      - 77 of 80 (96.2%)
    * - rob
-     - 396 of 396 (100%)
-     - 174 of 176 (98.9%)
+     - 377 of 377 (100%)
+     - 171 of 172 (99.4%)
    * - rsp_match
      - 98 of 98 (100%)
      - 32 of 32 (100%)
    * - timeout
-     - 182 of 182 (100%)
-     - 84 of 86 (97.7%)
+     - 178 of 178 (100%)
+     - 82 of 84 (97.6%)
    * - Total
-     - 2,337 of 2,343 (99.7%)
-     - 955 of 970 (98.5%)
+     - 2,364 of 2,369 (99.8%)
+     - 951 of 964 (98.7%)
 
 That run shared the 8 cores with a second ``.ci/run``, a layout and two netlist simulations, so its times are not given.
 

@@ -36,8 +36,7 @@ Missed targets and steps not run
      - Not passed. Each unit of the synthesized netlists is checked alone. In the requester build the top and every unit pass except ``atl_rob``, whose check ended without an answer after 2,824 s. The check reports unset registers and X in the RTL, most likely from reads of the reorder buffer's 576-entry token arrays at a token index past their end, which the RTL leaves undefined. In the bridge build the top and every unit but ``atl_rob`` passed, ``atl_rob`` was not run. The bridge ``atl_completer`` passes on its netlist after the free-slot search change (296 s). No routed netlist of the reorder buffer or ingress exists, and no routed unit has been checked.
    * - Hold timing and the fast corner
      - Routed parasitics exist only for the unit layouts that finished.
-   * - ``.ci/run`` time
-     - The aim is about half an hour. The last ``.ci/run`` took 67 minutes on 8 cores, but a second ``.ci/run``, a layout and two netlist simulations shared the machine, so its time alone is not known. ``idle_target`` now runs its eight simulations side by side in make's job pool, and its longest target is ``perf_bridge`` (27 minutes in that run).
+
 
 Weaknesses
 ----------
