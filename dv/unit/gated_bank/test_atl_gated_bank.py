@@ -8,6 +8,8 @@ from cocotb.clock import Clock
 from cocotb.handle import HierarchyArrayObject, HierarchyObject
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from atl_unit_config import unit_config
+
 # Cycle watchdog, far above any test's need
 WATCHDOG_CYCLES = 40_000
 
@@ -37,20 +39,14 @@ def find_clock_gates(scope, found):
     return found
 
 
-def unit_config():
-    config = {}
-    for item in os.environ.get("ATL_UNIT_CONFIG", "").split():
-        name, value = item.split("=")
-        config[name] = int(value, 0)
-    for name in ("WIDTH", "DEPTH", "GROUP_SIZE", "RESET", "RESET_VALUE"):
-        assert name in config, f"ATL_UNIT_CONFIG does not give {name}"
-    return config
+def bank_config():
+    return unit_config(("WIDTH", "DEPTH", "GROUP_SIZE", "RESET", "RESET_VALUE"))
 
 
 class Bench:
     def __init__(self, dut, seed_offset=0):
         self.dut = dut
-        config = unit_config()
+        config = bank_config()
         self.width = config["WIDTH"]
         self.depth = config["DEPTH"]
         self.group_size = config["GROUP_SIZE"]

@@ -8,19 +8,15 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, RisingEdge, Timer
 
+from atl_unit_config import unit_config
+
 # Cycle watchdog, far above any test's need
 WATCHDOG_CYCLES = 40_000
 
 
-def unit_config():
-    config = {}
-    for item in os.environ.get("ATL_UNIT_CONFIG", "").split():
-        name, value = item.split("=")
-        config[name] = int(value, 0)
-    for name in ("WIDTH", "SKID", "GATE_VALID"):
-        assert name in config, f"ATL_UNIT_CONFIG does not give {name}"
-    for name in ("GATE_READY", "EAGER_LOAD", "GATE_CLOCK"):
-        config.setdefault(name, 0)
+def slice_config():
+    config = unit_config(("WIDTH", "SKID", "GATE_VALID"),
+                         {"GATE_READY": 0, "EAGER_LOAD": 0, "GATE_CLOCK": 0})
     assert config["SKID"] or not config["GATE_READY"], "GATE_READY needs SKID"
     return config
 
@@ -79,7 +75,7 @@ class SliceModel:
 class Bench:
     def __init__(self, dut, seed_offset=0):
         self.dut = dut
-        config = unit_config()
+        config = slice_config()
         self.width = config["WIDTH"]
         self.skid = config["SKID"]
         self.gate_valid = config["GATE_VALID"]
