@@ -5,6 +5,7 @@
 module atl_completer_drain #(
     parameter  int unsigned NUM_SLOTS    = atl_pkg::NUM_CPL_SLOTS,
     parameter  int unsigned NUM_MARKERS  = 4,
+    parameter  int unsigned GROUP_SIZE   = (NUM_SLOTS < 32) ? NUM_SLOTS : 32,
     localparam int unsigned SLOT_W       = $clog2(NUM_SLOTS),
     localparam int unsigned MARKER_IDX_W = (NUM_MARKERS > 1) ? $clog2(NUM_MARKERS) : 1
 ) (
@@ -26,8 +27,6 @@ module atl_completer_drain #(
 );
 
   import atl_pkg::*;
-
-  localparam int unsigned GROUP_SIZE = (NUM_SLOTS < 32) ? NUM_SLOTS : 32;
 
   // Marker fields that the answer returns. The inbound header carries no
   // destination, status or reserved bits, and a tracker keeping them would

@@ -3,10 +3,12 @@
 // always the slot that the next R burst or B response belongs to. Heads, tails
 // and links are kept in groups of IDs or slots, each behind its own clock gate.
 module atl_completer_lists #(
-    parameter  int unsigned NUM_SLOTS = atl_pkg::NUM_CPL_SLOTS,
-    parameter  int unsigned ID_W      = atl_pkg::AXI_ID_W,
-    localparam int unsigned SLOT_W    = $clog2(NUM_SLOTS),
-    localparam int unsigned NUM_IDS   = 1 << ID_W
+    parameter  int unsigned NUM_SLOTS  = atl_pkg::NUM_CPL_SLOTS,
+    parameter  int unsigned ID_W       = atl_pkg::AXI_ID_W,
+    parameter  int unsigned ID_GROUP   = ((1 << ID_W) < 32) ? (1 << ID_W) : 32,
+    parameter  int unsigned SLOT_GROUP = (NUM_SLOTS < 32) ? NUM_SLOTS : 32,
+    localparam int unsigned SLOT_W     = $clog2(NUM_SLOTS),
+    localparam int unsigned NUM_IDS    = 1 << ID_W
 ) (
     input  logic              clk,
     input  logic              rst_n,
@@ -25,10 +27,8 @@ module atl_completer_lists #(
   localparam int unsigned CH_RD = 0;
   localparam int unsigned CH_WR = 1;
 
-  localparam int unsigned ID_GROUP = (NUM_IDS < 32) ? NUM_IDS : 32;
   localparam int unsigned NUM_ID_GROUPS = NUM_IDS / ID_GROUP;
   localparam int unsigned ID_GROUP_W = $clog2(ID_GROUP);
-  localparam int unsigned SLOT_GROUP = (NUM_SLOTS < 32) ? NUM_SLOTS : 32;
 
   logic [   SLOT_W-1:0]             head      [2] [NUM_IDS];
   logic [   SLOT_W-1:0]             tail      [2] [NUM_IDS];

@@ -5,6 +5,7 @@
 module atl_completer_slots #(
     parameter  int unsigned NUM_SLOTS  = atl_pkg::NUM_CPL_SLOTS,
     parameter  int unsigned NUM_CHUNKS = 16,
+    parameter  int unsigned GROUP_SIZE = (NUM_SLOTS < 32) ? NUM_SLOTS : 32,
     localparam int unsigned SLOT_W     = $clog2(NUM_SLOTS),
     localparam int unsigned CHUNK_W    = $clog2(NUM_CHUNKS)
 ) (
@@ -43,7 +44,6 @@ module atl_completer_slots #(
 
   import atl_pkg::*;
 
-  localparam int unsigned GROUP_SIZE = (NUM_SLOTS < 32) ? NUM_SLOTS : 32;
   localparam int unsigned NUM_GROUPS = NUM_SLOTS / GROUP_SIZE;
   localparam int unsigned GROUP_W = $clog2(GROUP_SIZE);
 

@@ -4,6 +4,7 @@
 // is due, so it times out between 32 and 34 epochs after it was taken.
 module atl_completer_timer #(
     parameter  int unsigned NUM_SLOTS = atl_pkg::NUM_CPL_SLOTS,
+    parameter  int unsigned GROUP_SIZE = (NUM_SLOTS < 32) ? NUM_SLOTS : 32,
     localparam int unsigned SLOT_W    = $clog2(NUM_SLOTS)
 ) (
     input  logic                 clk,
@@ -23,7 +24,6 @@ module atl_completer_timer #(
 
   localparam int unsigned EPOCH_W = atl_pkg::EPOCH_W;
   localparam logic [EPOCH_W-1:0] DUE_AGE = EPOCH_W'(33);
-  localparam int unsigned GROUP_SIZE = (NUM_SLOTS < 32) ? NUM_SLOTS : 32;
 
   logic [         15:0]              tick_count;
   logic [  EPOCH_W-1:0]              epoch;

@@ -6,6 +6,7 @@
 // and a release walk that must finish before the destination is healthy again.
 module atl_health #(
     parameter  int unsigned NUM_DEST = atl_pkg::NUM_DEST,
+    parameter  int unsigned BANK_W   = 32,
     localparam int unsigned DEST_W   = $clog2(NUM_DEST)
 ) (
     input  logic                 clk,
@@ -27,7 +28,6 @@ module atl_health #(
 
   import atl_pkg::*;
 
-  localparam int unsigned BANK_W = 32;
   localparam int unsigned NUM_BANKS = NUM_DEST / BANK_W;
   localparam int unsigned DRAIN_IDX_W = $clog2(NUM_DRAINS);
   localparam int unsigned TIMER_W = 16;

@@ -1,6 +1,7 @@
 // Per-tag link state, generation and return-busy flops in clock-gated banks
 module atl_ort_state #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
+    parameter int unsigned BANK_TAGS = (NUM_TAGS < 16) ? NUM_TAGS : 16,
     localparam int unsigned GEN_W = atl_pkg::GEN_W
 ) (
     input  logic                                           clk,
@@ -16,7 +17,6 @@ module atl_ort_state #(
     output logic                 [NUM_TAGS-1:0]            ret_busy_q
 );
 
-  localparam int unsigned BANK_TAGS = (NUM_TAGS < 16) ? NUM_TAGS : 16;
   localparam int unsigned NUM_BANKS = NUM_TAGS / BANK_TAGS;
 
   logic [NUM_TAGS-1:0] tag_we;

@@ -8,6 +8,7 @@ module atl_rob #(
     parameter int unsigned ID_W = atl_pkg::AXI_ID_W,
     parameter int unsigned DATA_W = atl_pkg::DATA_W,
     parameter int unsigned NUM_SLOTS = atl_pkg::NUM_SLOTS,
+    parameter int unsigned TOKEN_BANK = 64,
     localparam int unsigned TAG_W = $clog2(NUM_TAGS),
     localparam int unsigned TOKEN_W = TAG_W + 1,
     localparam int unsigned NUM_LOCAL = NUM_TAGS / 8,
@@ -40,7 +41,6 @@ module atl_rob #(
   localparam int unsigned CPL_LOCAL = 4;
   localparam int unsigned CH_RD = 0;
   localparam int unsigned CH_WR = 1;
-  localparam int unsigned TOKEN_BANK = 64;
   localparam int unsigned NUM_TOKEN_BANKS = (NUM_TOKENS + TOKEN_BANK - 1) / TOKEN_BANK;
   localparam int unsigned BEAT_CNT_W = 8;
   localparam int unsigned RELEASE_DELAY = 2;

@@ -7,6 +7,7 @@
 module atl_timeout #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST,
+    parameter int unsigned FLAG_GROUP_W = 32,
     localparam int unsigned TAG_W = $clog2(NUM_TAGS),
     localparam int unsigned DEST_W = $clog2(NUM_DEST)
 ) (
@@ -32,7 +33,6 @@ module atl_timeout #(
   localparam int unsigned WALK_IDX_W = $clog2(NUM_WALKS);
   localparam int unsigned NUM_WALK_FLAGS = 2 * NUM_DEST;
   localparam int unsigned FLAG_W = $clog2(NUM_WALK_FLAGS);
-  localparam int unsigned FLAG_GROUP_W = 32;
   localparam int unsigned NUM_FLAG_GROUPS = NUM_WALK_FLAGS / FLAG_GROUP_W;
   localparam int unsigned NUM_LANES = 2;
 
