@@ -1,0 +1,21 @@
+[options]
+mode prove
+multiclock on
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS -f completer_gates_files.f --top atl_completer_gates
+prep -top atl_completer_gates
+
+[files]
+completer_gates_files.f
+../../rtl/pkg/atl_pkg.sv
+../../rtl/common/atl_clock_gate.sv
+../../rtl/common/atl_gated_bank.sv
+../../rtl/completer/atl_completer_slots.sv
+../../rtl/completer/atl_completer_lists.sv
+../../rtl/completer/atl_completer_drain.sv
+atl_gate_check.sv
+atl_completer_gates.sv
