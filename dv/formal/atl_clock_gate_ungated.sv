@@ -1,6 +1,6 @@
-// Clock gate for the proofs, with the clock passed straight through. Every
-// register behind a gate in the table also has its own enable, so the gate only
-// saves power, and the solver needs one global clock.
+// Clock gate for the unit proofs, with the clock passed straight through so the
+// solver needs one global clock. The gate proofs keep the latch model and check
+// the enables on their own.
 module atl_clock_gate (
     input  logic clk,
     /* verilator lint_off UNUSEDSIGNAL */

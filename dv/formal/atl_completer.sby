@@ -1,20 +1,15 @@
 [tasks]
 drain
-gates
 
 [options]
 drain: mode bmc
 drain: depth 10
-gates: mode prove
-gates: depth 2
 
 [engines]
 drain: abc bmc3
-gates: smtbmc bitwuzla
 
 [script]
 drain: read_slang -D SYNTHESIS -f completer_files.f --top atl_completer_formal
-gates: read_slang -D SYNTHESIS -D ATL_FORMAL_GATES -f completer_files.f --top atl_completer_formal
 prep -top atl_completer_formal
 setundef -undriven -anyseq
 

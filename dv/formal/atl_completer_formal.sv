@@ -407,7 +407,6 @@ module atl_completer_formal #(
   end
 
   // Properties
-`ifndef ATL_FORMAL_GATES
   always @(posedge clk) begin
     if (rst_n && started_q) begin
       // One response per request, and none without a memory answer unless it is a timeout
@@ -434,79 +433,5 @@ module atl_completer_formal #(
       a_slot_free : assert ((busy_q & ~u_completer.busy & ~slot_done) == '0);
     end
   end
-`else
-  // Clock gate enables
-  //
-  // The gates pass the clock, so a register behind a gate that is written while its
-  // enable is low would go unseen. Each gated group must therefore hold its value in
-  // every cycle after one with the enable low. The timer is replaced here, so its
-  // own gates are not checked.
-  localparam int unsigned NUM_GATES = 5 + NUM_MARKERS;
-  localparam int unsigned GATE_BITS = 160;
-  localparam int unsigned SLOT_BITS = 6 + $clog2(NUM_CHUNKS) + LEN_W + 2;
-
-  logic [NUM_GATES-1:0]                gate_en;
-  logic [NUM_GATES-1:0][GATE_BITS-1:0] gate_state;
-  logic [NUM_GATES-1:0]                gate_en_q;
-  logic [NUM_GATES-1:0][GATE_BITS-1:0] gate_state_q;
-  logic                                gate_started_q = 1'b0;
-
-  for (genvar s = 0; s < NUM_SLOTS; s++) begin : g_slot_state
-    assign gate_state[0][s*SLOT_BITS+:SLOT_BITS] = {
-      u_completer.u_slots.g_group[0].g_slot[s].busy_q,
-      u_completer.u_slots.g_group[0].g_slot[s].queued_q,
-      u_completer.u_slots.g_group[0].g_slot[s].sent_q,
-      u_completer.u_slots.g_group[0].g_slot[s].mem_done_q,
-      u_completer.u_slots.g_group[0].g_slot[s].timed_out_q,
-      u_completer.u_slots.g_group[0].g_slot[s].has_chunk_q,
-      u_completer.u_slots.g_group[0].g_slot[s].chunk_q,
-      u_completer.u_slots.g_group[0].g_slot[s].beat_q,
-      u_completer.u_slots.g_group[0].g_slot[s].status_q
-    };
-    assign gate_state[1][s*NODE_W+:NODE_W] = u_completer.u_drain.slot_src[s];
-    assign gate_state[2][s*SLOT_W+:SLOT_W] = u_completer.u_lists.next_slot[s];
-  end
-
-  for (genvar id = 0; id < NUM_SOURCES; id++) begin : g_id_state
-    for (genvar c = 0; c < 2; c++) begin : g_channel
-      assign gate_state[3+c][id*(2*SLOT_W+1)+:2*SLOT_W+1] = {
-        u_completer.u_lists.g_channel[c].g_id_group[0].g_id[id].nonempty_q,
-        u_completer.u_lists.g_channel[c].g_id_group[0].g_id[id].head_q,
-        u_completer.u_lists.g_channel[c].g_id_group[0].g_id[id].tail_q
-      };
-    end
-  end
-
-  for (genvar m = 0; m < NUM_MARKERS; m++) begin : g_marker_state
-    assign gate_en[5+m] = u_completer.u_drain.g_tracker[m].u_gate.en;
-    assign gate_state[5+m] = GATE_BITS'({u_completer.u_drain.g_tracker[m].waits_q,
-                                         u_completer.u_drain.g_tracker[m].hdr_q});
-  end
-
-  assign gate_en[0] = u_completer.u_slots.g_group[0].u_gate.en;
-  assign gate_en[1] = u_completer.u_drain.u_src_bank.g_group[0].u_gate.en;
-  assign gate_en[2] = u_completer.u_lists.u_link_bank.g_group[0].u_gate.en;
-  assign gate_en[3] = u_completer.u_lists.g_channel[0].g_id_group[0].u_gate.en;
-  assign gate_en[4] = u_completer.u_lists.g_channel[1].g_id_group[0].u_gate.en;
-  assign gate_state[0][GATE_BITS-1:NUM_SLOTS*SLOT_BITS] = '0;
-  assign gate_state[1][GATE_BITS-1:NUM_SLOTS*NODE_W] = '0;
-  assign gate_state[2][GATE_BITS-1:NUM_SLOTS*SLOT_W] = '0;
-  assign gate_state[3][GATE_BITS-1:NUM_SOURCES*(2*SLOT_W+1)] = '0;
-  assign gate_state[4][GATE_BITS-1:NUM_SOURCES*(2*SLOT_W+1)] = '0;
-
-  always_ff @(posedge clk) begin
-    gate_started_q <= started_q;
-    gate_en_q <= gate_en;
-    gate_state_q <= gate_state;
-  end
-
-  for (genvar g = 0; g < NUM_GATES; g++) begin : g_gate
-    always @(posedge clk) begin
-      if (gate_started_q) begin
-        a_hold : assert (gate_en_q[g] || gate_state[g] == gate_state_q[g]);
-      end
-    end
-  end
-`endif
 
 endmodule

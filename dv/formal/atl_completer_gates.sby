@@ -1,6 +1,7 @@
 [options]
 mode prove
 multiclock on
+timeout 300
 
 [engines]
 abc pdr

@@ -1,7 +1,6 @@
 [tasks]
 safety
 progress
-gates
 
 [options]
 mode prove
@@ -13,7 +12,6 @@ smtbmc bitwuzla
 [script]
 safety: read_slang -D SYNTHESIS -f files.f --top atl_ort_formal
 progress: read_slang -D SYNTHESIS -D ATL_FORMAL_PROGRESS -f files.f --top atl_ort_formal
-gates: read_slang -D SYNTHESIS -D ATL_FORMAL_GATES -f files.f --top atl_ort_formal
 prep -top atl_ort_formal
 
 [files]

@@ -341,7 +341,6 @@ module atl_ort_formal #(
   end
 
   // Properties
-`ifndef ATL_FORMAL_GATES
   always @(posedge clk) begin
     if (rst_n && started_q) begin
       // No tag reuse
@@ -429,37 +428,5 @@ module atl_ort_formal #(
 `endif
     end
   end
-
-`else
-  // Clock gate enable of the state bank
-  //
-  // The gate passes the clock, so a write to the bank while its enable is low would
-  // go unseen. The bank must therefore hold its value in every cycle after one with
-  // the enable low.
-  logic                                                  gate_en_q;
-  logic [NUM_TAGS-1:0][$bits(link_state_e)+GEN_W:0]      bank_q;
-  logic [NUM_TAGS-1:0][$bits(link_state_e)+GEN_W:0]      bank;
-  logic                                                  gate_started_q = 1'b0;
-
-  for (genvar tag = 0; tag < NUM_TAGS; tag++) begin : g_bank
-    assign bank[tag] = {
-      u_ort.u_state.g_bank[0].link_bank_q[tag],
-      u_ort.u_state.g_bank[0].gen_bank_q[tag],
-      u_ort.u_state.g_bank[0].ret_bank_q[tag]
-    };
-  end
-
-  always_ff @(posedge clk) begin
-    gate_started_q <= started_q;
-    gate_en_q <= u_ort.u_state.g_bank[0].u_gate.en;
-    bank_q <= bank;
-  end
-
-  always @(posedge clk) begin
-    if (gate_started_q) begin
-      a_gate_hold : assert (gate_en_q || bank == bank_q);
-    end
-  end
-`endif
 
 endmodule

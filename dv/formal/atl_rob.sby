@@ -1,7 +1,6 @@
 [tasks]
 safety
 progress
-gates
 
 [options]
 vcd_sim on
@@ -9,24 +8,20 @@ safety: mode bmc
 safety: depth 11
 progress: mode bmc
 progress: depth 14
-gates: mode prove
-gates: depth 2
 
 [engines]
 safety: abc bmc3
 progress: abc bmc3
-gates: smtbmc bitwuzla
 
 [script]
 safety: read_slang -D SYNTHESIS -f rob_files.f --top atl_rob_formal
 progress: read_slang -D SYNTHESIS -D ATL_FORMAL_PROGRESS -f rob_files.f --top atl_rob_formal
-gates: read_slang -D SYNTHESIS -D ATL_FORMAL_GATES -f rob_files.f --top atl_rob_formal
 prep -top atl_rob_formal
-~gates: flatten
-~gates: memory_map -formal
-~gates: techmap
-~gates: opt -fast
-~gates: setundef -anyseq
+flatten
+memory_map -formal
+techmap
+opt -fast
+setundef -anyseq
 
 [files]
 rob_files.f

@@ -417,7 +417,6 @@ module atl_rob_formal #(
   end
 
   // Properties
-`ifndef ATL_FORMAL_GATES
   always @(posedge clk) begin
     if (rst_n && started_q) begin
 `ifndef ATL_FORMAL_PROGRESS
@@ -459,89 +458,12 @@ module atl_rob_formal #(
 `endif
     end
   end
-`endif
 
-`ifndef ATL_FORMAL_GATES
   // No valid in the cycle after port_en was low, in reset or not
   always @(posedge clk) begin
     if (started_q) begin
       a_port_idle : assert (port_en_q || (!axi.rvalid && !axi.bvalid));
     end
   end
-`endif
-
-`ifdef ATL_FORMAL_GATES
-  // Clock gate enables
-  //
-  // The gates pass the clock, so a register behind a gate that is written while its
-  // enable is low would go unseen. Each gated group must therefore hold its value in
-  // every cycle after one with the enable low.
-  localparam int unsigned NUM_GATES = 12;
-  localparam int unsigned GATE_BITS = 128;
-
-  logic [NUM_GATES-1:0]                gate_en;
-  logic [NUM_GATES-1:0][GATE_BITS-1:0] gate_state;
-  logic [NUM_GATES-1:0]                gate_en_q;
-  logic [NUM_GATES-1:0][GATE_BITS-1:0] gate_state_q;
-  logic                                gate_started_q = 1'b0;
-
-  always_comb begin
-    gate_state = '0;
-    gate_en[0] = u_rob.u_attr_bank.g_group[0].u_gate.en;
-    gate_en[1] = u_rob.g_token_bank[0].u_cpl_cg.en;
-    gate_en[2] = u_rob.g_token_bank[0].u_state_cg.en;
-    gate_en[3] = u_rob.u_local_len_bank.g_group[0].u_gate.en;
-    gate_en[4] = u_rob.u_rd.u_out.g_gated.u_bank.g_group[0].u_gate.en;
-    for (int t = 0; t < NUM_TOKENS; t++) begin
-      gate_state[0][t*(ID_W+2+LEN_W)+:ID_W+2+LEN_W] = u_rob.attr_q[t];
-      gate_state[1][t*5+:5] = {u_rob.g_token_bank[0].code_bank[t], u_rob.g_token_bank[0].prio_bank[t]};
-      gate_state[2][t*2+:2] = {u_rob.g_token_bank[0].done_bank[t], u_rob.g_token_bank[0].at_head_bank[t]};
-    end
-    for (int l = 0; l < NUM_LOCAL; l++) begin
-      gate_state[3][l*8+:8] = u_rob.local_len_q[l];
-    end
-    for (int e = 0; e < 3; e++) begin
-      gate_state[4][e*32+:32] = 32'(u_rob.u_rd.u_out.g_gated.bank_q[e]);
-    end
-    gate_en[11] = u_rob.u_rd.u_r_slice.g_port_gated.u_port_cg.en;
-    gate_state[11] = GATE_BITS'(u_rob.u_rd.u_r_slice.port_q);
-    gate_en[5] = u_rob.g_list[0].u_list.u_live_cg.en;
-    gate_en[6] = u_rob.g_list[1].u_list.u_live_cg.en;
-    gate_en[7] = u_rob.g_list[0].u_list.u_ready_cg.en;
-    gate_en[8] = u_rob.g_list[1].u_list.u_ready_cg.en;
-    gate_en[9] = u_rob.g_list[0].u_list.g_bank[0].u_cg.en;
-    gate_en[10] = u_rob.g_list[1].u_list.g_bank[0].u_cg.en;
-    gate_state[5] = GATE_BITS'(u_rob.g_list[0].u_list.live_q);
-    gate_state[6] = GATE_BITS'(u_rob.g_list[1].u_list.live_q);
-    gate_state[7] = GATE_BITS'({u_rob.g_list[0].u_list.ready_q, u_rob.g_list[0].u_list.ready_any_q,
-                                u_rob.g_list[0].u_list.prio_any_q});
-    gate_state[8] = GATE_BITS'({u_rob.g_list[1].u_list.ready_q, u_rob.g_list[1].u_list.ready_any_q,
-                                u_rob.g_list[1].u_list.prio_any_q});
-    for (int i = 0; i < NUM_IDS; i++) begin
-      gate_state[9][i*14+:14] = 14'({u_rob.g_list[0].u_list.g_bank[0].head_bank[i],
-                                     u_rob.g_list[0].u_list.g_bank[0].tail_bank[i],
-                                     u_rob.g_list[0].u_list.g_bank[0].cnt_bank[i],
-                                     u_rob.g_list[0].u_list.g_bank[0].nz_bank[i]});
-      gate_state[10][i*14+:14] = 14'({u_rob.g_list[1].u_list.g_bank[0].head_bank[i],
-                                      u_rob.g_list[1].u_list.g_bank[0].tail_bank[i],
-                                      u_rob.g_list[1].u_list.g_bank[0].cnt_bank[i],
-                                      u_rob.g_list[1].u_list.g_bank[0].nz_bank[i]});
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    gate_started_q <= started_q;
-    gate_en_q <= gate_en;
-    gate_state_q <= gate_state;
-  end
-
-  for (genvar g = 0; g < NUM_GATES; g++) begin : g_gate
-    always @(posedge clk) begin
-      if (gate_started_q) begin
-        a_hold : assert (gate_en_q[g] || gate_state[g] == gate_state_q[g]);
-      end
-    end
-  end
-`endif
 
 endmodule
