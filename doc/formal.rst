@@ -269,21 +269,118 @@ The model keeps, per source and tag, whether a response is owed, and per slot th
 Clock gate enables
 ------------------
 
-The proofs replace ``atl_clock_gate`` with a wire, so a register behind a gate that is written while the enable is low would look correct. The ``gates`` tasks check the enables on their own. Each one records every gated group of registers and its enable, and asserts that a group whose enable was low in one cycle holds its value in the next. Reset cycles are included, so an enable that leaves out reset fails too.
+The unit proofs replace ``atl_clock_gate`` with a wire, so a register behind a gate that is written while its enable is low would look correct there. The gate proofs check the enables on their own, with the latch model of the gate as in the gated bank proof below. Each proof builds one unit, or the module of it that holds the gated banks, at a size where every bank that keeps its own gate has at least two groups, and leaves every input free. Reset can be asserted in any cycle. The clock toggles on every solver step (``multiclock on``) and the inputs come from flops, so they change only at its rising edge.
+
+For every entry of a bank the harness forms the condition under which the RTL writes that entry, reset included where the entry has one. Where it can, it builds this condition from the module's ports, for example ``link_we | gen_we | ret_set | ret_clear`` of a tag in the table state. Elsewhere it uses the unit's own per-entry strobes, which are named together at the top of each harness so that they are easy to re-point. The expected group of an entry is its index divided by the group size. One shared checker, ``dv/formal/atl_gate_check.sv``, then asserts ``a_write_gated``: in the half cycle after every rising edge, the gated clock of the group of every entry written at that edge is high. A write whose gate stayed shut is lost in the latch model, and shows here as a low group clock.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
-     - Gated groups checked
+     - Unit under proof
+     - Banks checked
+     - Size and groups
    * - ``ort_gates``
-     - Link state, generation and return-busy bank of ``atl_ort_state``
+     - ``atl_ort_state``
+     - link state, generation and return-busy bank
+     - 8 tags, ``BANK_TAGS`` 4, two groups
+   * - ``health_gates``
+     - ``atl_health``
+     - state, strikes, walk-busy and fail-pending bank
+     - 8 destinations, ``BANK_W`` 4, two groups
+   * - ``timeout_gates``
+     - ``atl_timeout``
+     - walk flags
+     - 16 tags and 4 destinations (8 flags), ``FLAG_GROUP_W`` 4, two groups
    * - ``rob_gates``
-     - Twelve groups: append attributes, completion codes, done and head flags, local lengths, the R output queue (three entries), the R output register, and per channel the live flags, ready set and head, tail and priority-count bank
+     - ``atl_rob`` and one ``atl_rob_list``
+     - append attributes, completion codes, done and head flags, per-ID head, tail and priority counts, live flags, ready set
+     - 8 tags and 9 tokens, ``TOKEN_BANK`` 4, three groups (the last holds the local token), and 4 IDs with ``ID_BANK`` 2, two groups. The live flags and the ready set have one gate each
    * - ``completer_gates``
-     - Slot flags, slot sources, slot links, the ID lists of both channels and every drain tracker
+     - ``atl_completer_slots``, ``atl_completer_lists`` and ``atl_completer_drain``
+     - slot flags, slot sources, slot links, the ID lists of both channels, drain trackers
+     - 4 slots in groups of 2, 4 IDs in groups of 2, 2 trackers with a gate each
+   * - ``completer_timer_gates``
+     - ``atl_completer_timer``
+     - issue epochs
+     - 4 slots, ``GROUP_SIZE`` 2, two groups
 
-At these sizes every gated unit has one group, so these tasks cannot tell an enable that decodes the wrong group from a right one. The flop arrays with one write port are therefore all built from one module, ``atl_gated_bank``, whose group enables are proved on their own at four groups (see the next section). The completer timer is replaced in the completer proof, so its issue-epoch bank is covered by that proof and by the bank's checker only.
+The group sizes are module parameters whose defaults give the full-size groups, so the proofs run the shipped RTL with smaller values. The lists inside ``atl_rob`` keep their ID bank of 32 at 4 IDs, so ``rob_gates`` builds one more list of its own with ``ID_BANK`` 2. Every task is an unbounded proof with ``abc pdr``, limited to 300 s. ``rob_gates`` maps the RAM models to flops first, because without that the trace of a failed proof cannot be written and the run ends in a tool error.
+
+The R output queue and the R output register of the reorder buffer are not in a gate proof any more. The queue is an ``atl_gated_bank`` with one group, which the gated bank proof covers, and the register slice runs its unit tests with the gates in place, which fail if a gate stays shut when a register must load.
+
+Each proof can fail. ``make formal_gate_mutants`` applies every deliberate test bug of ``dv/formal/gate_mutants.tsv`` to its own copy of ``rtl/`` and ``dv/formal/`` and runs the row's proof on it. A row counts as caught only if the proof ends with a failed ``a_write_gated`` of the row's own check. A passing proof, a build or tool error, a time-out or a failure in another check counts as not caught, and the target fails unless every row is caught. The bugs below are deliberate, and none of them is in the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Bank
+     - Deliberate bug
+     - Task
+     - Failed check
+   * - g01
+     - table state
+     - every bank's enable taken from the tags of bank 0
+     - ``ort_gates``
+     - ``u_state_check``, tag 4
+   * - g02
+     - destination health
+     - every bank's enable taken from the hits of bank 0
+     - ``health_gates``
+     - ``u_dest_check``, destinations 4 and 6
+   * - g03
+     - timeout walk flags
+     - every group's set term taken from the flags of group 0
+     - ``timeout_gates``
+     - ``u_flag_check``, flag 4
+   * - g04
+     - completer slot flags
+     - allocation group index shifted one bit too few
+     - ``completer_gates``
+     - ``u_slot_check``, slot 1
+   * - g05
+     - completer ID lists
+     - append group index shifted one bit too few
+     - ``completer_gates``
+     - ``u_id_check`` of the read channel, ID 1
+   * - g06
+     - drain trackers
+     - every tracker's enable takes the open flag of tracker 0
+     - ``completer_gates``
+     - ``u_tracker_check``, tracker 1
+   * - g07
+     - completer slot sources and links
+     - ``atl_gated_bank`` group range starts one entry late
+     - ``completer_gates``
+     - ``u_link_check`` and ``u_src_check``, slot 0
+   * - g08
+     - completer issue epochs
+     - ``atl_gated_bank`` group range starts one entry late
+     - ``completer_timer_gates``
+     - ``u_stamp_check``, slot 0
+   * - g09
+     - reorder-buffer codes
+     - every completion source takes the bank of source 0
+     - ``rob_gates``
+     - ``u_code_check``, token 0
+   * - g10
+     - reorder-buffer done and head flags
+     - the walk candidate's bank taken from the parked token
+     - ``rob_gates``
+     - ``u_state_check``, token 0
+   * - g11
+     - reorder-buffer per-ID lists
+     - ID bank index shifted one bit too few
+     - ``rob_gates``
+     - ``u_id_check``, ID 1
+   * - g12
+     - reorder-buffer append attributes
+     - ``atl_gated_bank`` group range starts one entry late
+     - ``rob_gates``
+     - ``u_attr_check``, token 0
+
+All twelve rows were caught in one ``make formal_gate_mutants MUTANT_JOBS=1`` run, which took 59 s. Every counterexample failed at step 2, the first rising edge, because the harness starts from any state. The check does not see the data, so it says nothing about an entry decode that writes the wrong entry of an open group, which the unit tests and checkers cover. It also covers only the write conditions that the harness names. A new write path added to a bank must be added to its harness too, or a write through it with the gate shut would go unseen.
 
 Gated flop bank
 ---------------
@@ -351,7 +448,7 @@ The task ``gated_bank_gates`` is an unbounded proof with ``abc pdr``. We applied
 Results
 -------
 
-``make formal`` runs the nine tasks as separate make targets, so ``make -j2 formal`` runs two at a time. A bounded proof (``abc bmc3``) checks every property in every cycle from reset up to its depth and says nothing past it. The times are wall-clock times of one ``make -j2 formal`` run on the shared machine.
+``make formal`` runs the twelve tasks as separate make targets, so ``make -j2 formal`` runs two at a time. A bounded proof (``abc bmc3``) checks every property in every cycle from reset up to its depth and says nothing past it. The times are wall-clock times of one ``make -j2 formal`` run on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -371,11 +468,6 @@ Results
      - induction length 2
      - proved
      - 71 s
-   * - ``ort_gates``
-     - ``smtbmc`` Bitwuzla, k-induction
-     - induction length 2
-     - proved
-     - 3 s
    * - ``rob_safety``
      - ``abc bmc3``
      - 11 cycles
@@ -386,28 +478,48 @@ Results
      - 14 cycles
      - no failure up to depth
      - 22 s
-   * - ``rob_gates``
-     - ``smtbmc`` Bitwuzla, k-induction
-     - induction length 2
-     - proved
-     - 8 s
    * - ``completer_drain``
      - ``abc bmc3``
      - 10 cycles
      - no failure up to depth
      - 58 s
-   * - ``completer_gates``
-     - ``smtbmc`` Bitwuzla, k-induction
-     - induction length 2
-     - proved
-     - 4 s
    * - ``gated_bank_gates``
      - ``abc pdr``
      - unbounded
      - proved
      - 8 s
+   * - ``rob_gates``
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 6 s
+   * - ``timeout_gates``
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 3 s
+   * - ``health_gates``
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 2 s
+   * - ``completer_gates``
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - 1 s
+   * - ``completer_timer_gates``
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - under 1 s
+   * - ``ort_gates``
+     - ``abc pdr``
+     - unbounded
+     - proved
+     - under 1 s
 
-The whole ``make -j2 formal`` took 224 s, with ``rob_safety`` started first and the other tasks beside it. ``gated_bank_gates`` was added later, and its time is from a run of the nine targets one at a time (``make formal`` without ``-j``), in which the other tasks also passed. Run alone (``make formal_rob_safety``), ``rob_safety`` took 149 s. The bounded depths are what fits the budget of about 5 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. Out-of-range array reads become free values that way, which can only add behaviours.
+The whole ``make -j2 formal`` took 224 s, with ``rob_safety`` started first and the other tasks beside it. ``gated_bank_gates`` was added later, and its time is from a run of the nine targets of that time one at a time (``make formal`` without ``-j``), in which the other tasks also passed. The six gate proofs replaced three earlier ones later still, and their times are from one ``make -j2`` run of their six targets (``make formal_rob_gates formal_timeout_gates formal_health_gates formal_completer_gates formal_completer_timer_gates formal_ort_gates``), which took 9 s in all.  Run alone (``make formal_rob_safety``), ``rob_safety`` took 149 s. The bounded depths are what fits the budget of about 5 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. Out-of-range array reads become free values that way, which can only add behaviours.
 
 We tried to make ``rob_safety`` unbounded before settling on a bounded check, on a first version of the present harness that used IDs 0 and 1. ``abc pdr`` had not finished after 8 minutes, with several properties still timing out in its frames. k-induction (``smtbmc`` with Yices, induction length 4) failed its induction step on ``a_ret_owed`` and ``a_ready_head_done``, from states that cannot be reached from reset. Closing it needs invariants that tie the next-pointer RAMs, the walk and park registers, the ready queues and both output queues to the shadow, and we have not written them. A deeper bounded check does not fit either. ``smtbmc`` with Yices had not finished step 9 after 4 minutes, and with ``abc bmc3`` step 10 of ``rob_safety`` alone took 144 s in the run above. ``rob_progress`` is cheaper (its step 13 took 3 s), and we have not run it deeper than 14 cycles.
 
@@ -424,7 +536,7 @@ Each new property can fail. We applied one-line faults to a copy of the RTL and 
      - ``a_answer_after`` failed at step 6
    * - Reset left out of the table's bank enable
      - ``ort_gates``
-     - ``a_gate_hold`` failed (induction step)
+     - ``a_write_gated`` failed at step 2 for all eight tags
    * - The walk takes its candidate without checking done
      - ``rob_safety``
      - ``a_take_done`` failed at step 9
@@ -438,12 +550,12 @@ Each new property can fail. We applied one-line faults to a copy of the RTL and 
      - ``rob_safety``
      - ``a_sure_done`` failed at step 9
 
-In the head fault a completion behind the head of an ID pushes that head into the ready queue, and the walk waits on it for good. ``rob_safety`` sees the wrong ready bit three cycles after the completion. ``rob_progress`` sees it when a completed write has waited more than 7 cycles behind the stuck walk. With the earlier harness (8 link tags, 4 IDs) this fault was not found at depth 11. The ``a_take_done`` and ``a_gap_b`` rows were run on the present RTL with its output registers. The other reorder-buffer rows were run before the output registers were added, and so were the completer and table rows, which also predate ``port_en`` in the completer harness. None of them has been run again since. The proofs found no fault in the RTL.
+In the head fault a completion behind the head of an ID pushes that head into the ready queue, and the walk waits on it for good. ``rob_safety`` sees the wrong ready bit three cycles after the completion. ``rob_progress`` sees it when a completed write has waited more than 7 cycles behind the stuck walk. With the earlier harness (8 link tags, 4 IDs) this fault was not found at depth 11. The ``a_take_done`` and ``a_gap_b`` rows were run on the present RTL with its output registers. The other reorder-buffer rows were run before the output registers were added, and so was the completer row, which also predates ``port_en`` in the completer harness. None of them has been run again since. The table row was run on the present gate proof. The proofs found no fault in the RTL.
 
 Limits
 ------
 
-The reorder-buffer and completer tasks are bounded, so they show nothing about traces longer than their depth (11, 14 and 10 cycles from reset). At those depths the reorder buffer returns its first responses on each channel, and a drain answer can already meet an owed request of its source (the fault above failed at step 6). A second walk along one ID is not reached by the order properties, and neither is a per-token bound on the wait for a response, so starvation of one ID by others is not covered. The ready-set property reaches further, because it fails as soon as a ready bit is set early. The reorder-buffer proofs use 4 link tags and IDs 1 and 2 only, so the lists together never hold more than 5 tokens, and the third and fourth IDs of the arbiter are never ready. That every slot is eventually freed is not proved either, only that it is freed at most once and never early. The data and attributes of the completer's responses are not checked beyond their type, tag and source. The unit proofs run at the sizes given above, where each gated unit has a single group. Only the shared bank has its group decode proved at several groups, so a wrong group decode in a bank that keeps its own gate would not be found.
+The reorder-buffer and completer tasks are bounded, so they show nothing about traces longer than their depth (11, 14 and 10 cycles from reset). At those depths the reorder buffer returns its first responses on each channel, and a drain answer can already meet an owed request of its source (the fault above failed at step 6). A second walk along one ID is not reached by the order properties, and neither is a per-token bound on the wait for a response, so starvation of one ID by others is not covered. The ready-set property reaches further, because it fails as soon as a ready bit is set early. The reorder-buffer proofs use 4 link tags and IDs 1 and 2 only, so the lists together never hold more than 5 tokens, and the third and fourth IDs of the arbiter are never ready. That every slot is eventually freed is not proved either, only that it is freed at most once and never early. The data and attributes of the completer's responses are not checked beyond their type, tag and source. The unit proofs run at the sizes given above, where each gated unit has a single group, and the gate proofs check the group decode at two or three groups. They prove that a write never meets a shut gate, not that the right entry is written.
 
 Simulation
 ----------
