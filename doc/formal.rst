@@ -271,7 +271,7 @@ Clock gate enables
 
 The unit proofs replace ``atl_clock_gate`` with a wire, so a register behind a gate that is written while its enable is low would look correct there. The gate proofs check the enables on their own, with the latch model of the gate as in the gated bank proof below. Each proof builds one unit, or the module of it that holds the gated banks, at a size where every bank that keeps its own gate has at least two groups, and leaves every input free. Reset can be asserted in any cycle. The clock toggles on every solver step (``multiclock on``) and the inputs come from flops, so they change only at its rising edge.
 
-For every entry of a bank the harness forms the condition under which the RTL writes that entry, reset included where the entry has one. Where it can, it builds this condition from the module's ports, for example ``link_we | gen_we | ret_set | ret_clear`` of a tag in the table state. Elsewhere it uses the unit's own per-entry strobes, which are named together at the top of each harness so that they are easy to re-point. The expected group of an entry is its index divided by the group size. One shared checker, ``dv/formal/atl_gate_check.sv``, then asserts ``a_write_gated``: in the half cycle after every rising edge, the gated clock of the group of every entry written at that edge is high. A write whose gate stayed shut is lost in the latch model, and shows here as a low group clock.
+For every entry of a bank the harness forms the condition under which the RTL writes that entry, reset included where the entry has one. Where it can, it builds this condition from the module's ports, for example ``link_we | gen_we | ret_set | ret_clear`` of a tag in the table state. Elsewhere it uses the unit's own per-entry strobes, which are named together in one block of each harness so that they are easy to re-point. The expected group of an entry is its index divided by the group size. One shared checker, ``dv/formal/atl_gate_check.sv``, then asserts ``a_write_gated``: in the half cycle after every rising edge, the gated clock of the group of every entry written at that edge is high. A write whose gate stayed shut is lost in the latch model, and shows here as a low group clock.
 
 .. list-table::
    :header-rows: 1
