@@ -28,6 +28,10 @@ module atl_fifo #(
   assign pop       = out_valid & out_ready;
 
   // Storage, optionally one gated group opened by push
+  //
+  // Where DEPTH is no power of two, the read goes through a table padded with
+  // zero words to the full pointer range, so every pointer value reads a
+  // defined word.
   if (GATE_STORAGE) begin : g_gated
     logic [DEPTH-1:0][WIDTH-1:0] bank_q;
 
@@ -44,7 +48,21 @@ module atl_fifo #(
         .q    (bank_q)
     );
 
-    assign out_data = bank_q[rd_ptr];
+    if (DEPTH == 2 ** PTR_W) begin : g_read
+      assign out_data = bank_q[rd_ptr];
+    end else begin : g_read_padded
+      logic [WIDTH-1:0] read_words[2**PTR_W];
+
+      for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+        assign read_words[entry] = bank_q[entry];
+      end
+
+      for (genvar entry = DEPTH; entry < 2 ** PTR_W; entry++) begin : g_pad
+        assign read_words[entry] = '0;
+      end
+
+      assign out_data = read_words[rd_ptr];
+    end
   end else begin : g_plain
     logic [WIDTH-1:0] mem[DEPTH];
 
@@ -54,7 +72,21 @@ module atl_fifo #(
       end
     end
 
-    assign out_data = mem[rd_ptr];
+    if (DEPTH == 2 ** PTR_W) begin : g_read
+      assign out_data = mem[rd_ptr];
+    end else begin : g_read_padded
+      logic [WIDTH-1:0] read_words[2**PTR_W];
+
+      for (genvar entry = 0; entry < DEPTH; entry++) begin : g_entry
+        assign read_words[entry] = mem[entry];
+      end
+
+      for (genvar entry = DEPTH; entry < 2 ** PTR_W; entry++) begin : g_pad
+        assign read_words[entry] = '0;
+      end
+
+      assign out_data = read_words[rd_ptr];
+    end
   end
 
   // Pointers and count
