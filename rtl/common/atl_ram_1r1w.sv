@@ -49,7 +49,7 @@ module atl_ram_1r1w #(
 `endif
   localparam bit USE_MACRO = MAP_TO_MACROS && (WORDS * WIDTH > FLOP_LIMIT);
 
-  if (!USE_MACRO) begin : g_flops
+  if (!USE_MACRO && WORDS == 2 ** ADDR_W) begin : g_flops
     logic [WIDTH-1:0] mem[WORDS];
 
     // Write with bit mask
@@ -63,6 +63,38 @@ module atl_ram_1r1w #(
     always_ff @(posedge clk) begin
       if (rd_en) begin
         rd_data <= mem[rd_addr];
+      end
+    end
+
+  end else if (!USE_MACRO) begin : g_flops_padded
+    logic [WIDTH-1:0] mem[WORDS];
+
+    logic [WIDTH-1:0] read_words[2**ADDR_W];
+
+    // Read table padded to the address range
+    //
+    // Both reads go through a table padded with zero words up to the full
+    // address range, so an address past the last word reads zero instead of
+    // an undefined value. A write there changes nothing.
+    for (genvar word = 0; word < WORDS; word++) begin : g_word
+      assign read_words[word] = mem[word];
+    end
+
+    for (genvar word = WORDS; word < 2 ** ADDR_W; word++) begin : g_pad
+      assign read_words[word] = '0;
+    end
+
+    // Write with bit mask
+    always_ff @(posedge clk) begin
+      if (wr_en) begin
+        mem[wr_addr] <= (read_words[wr_addr] & ~wr_mask) | (wr_data & wr_mask);
+      end
+    end
+
+    // Registered read
+    always_ff @(posedge clk) begin
+      if (rd_en) begin
+        rd_data <= read_words[rd_addr];
       end
     end
 
