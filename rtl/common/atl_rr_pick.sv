@@ -65,7 +65,24 @@ module atl_rr_pick #(
   end
 
   // Stage B: lowest set bit of the group, looked up in the current vector
-  assign group_bits = request[group_q*GROUP_W+:GROUP_W];
+  //
+  // Where NUM_GROUPS is no power of two, the group is read from a table padded
+  // with empty groups, so a group index past the last group selects nothing.
+  if (NUM_GROUPS == 2 ** GROUP_IDX_W) begin : g_group_read
+    assign group_bits = request[group_q*GROUP_W+:GROUP_W];
+  end else begin : g_group_read_padded
+    logic [GROUP_W-1:0] group_words[2**GROUP_IDX_W];
+
+    for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_word
+      assign group_words[g] = request[g*GROUP_W+:GROUP_W];
+    end
+
+    for (genvar g = NUM_GROUPS; g < 2 ** GROUP_IDX_W; g++) begin : g_pad
+      assign group_words[g] = '0;
+    end
+
+    assign group_bits = group_words[group_q];
+  end
 
   always_comb begin
     bit_found = |group_bits;
