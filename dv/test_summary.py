@@ -32,33 +32,85 @@ def check(path):
     return 1 if failed else 0
 
 
+def build_name(path):
+    """Name of the build that wrote a results file.
+
+    cocotb_run writes results.xml into a folder named after its run, and the
+    Python runners write results_<name>.xml.
+    """
+    if path.name == "results.xml":
+        return path.parent.name
+    return path.stem.removeprefix("results_")
+
+
 def collect(stamp, dest, roots):
-    """Copy the cocotb results files written since STAMP under ROOTS into DEST."""
+    """Copy the cocotb results files written since STAMP under ROOTS into DEST,
+    each named after its build."""
     since = Path(stamp).stat().st_mtime
     dest = Path(dest).resolve()
     found = sorted({p.resolve() for root in roots for p in Path(root).rglob("results*.xml")})
-    for number, path in enumerate(found):
-        if ".git" in path.parts or dest in path.resolve().parents:
+    taken = set()
+    for path in found:
+        if ".git" in path.parts or dest in path.parents:
             continue
-        if path.stat().st_mtime > since:
-            shutil.copy(path, dest / f"{number:03d}_{path.name}")
+        if path.stat().st_mtime <= since:
+            continue
+        name = build_name(path)
+        copy = 1
+        while name in taken:
+            copy += 1
+            name = f"{build_name(path)}_{copy}"
+        taken.add(name)
+        shutil.copy(path, dest / f"{name}.xml")
     return 0
 
 
 KNOWN_ISSUES = Path(__file__).resolve().parents[1] / "doc" / "known_issues.rst"
 
 
+def table_rows(section):
+    """Rows of the first list-table in SECTION, as lists of cell texts, header
+    rows left out."""
+    rows = []
+    header_rows = 0
+    for line in section.splitlines():
+        option = re.match(r"^   :header-rows: (\d+)$", line)
+        if option:
+            header_rows = int(option.group(1))
+        elif line.startswith("   * -"):
+            rows.append([line[len("   * -"):].strip()])
+        elif line.startswith("     -") and rows:
+            rows[-1].append(line[len("     -"):].strip())
+        elif line.startswith("       ") and rows:
+            rows[-1][-1] = f"{rows[-1][-1]} {line.strip()}".strip()
+    return rows[header_rows:]
+
+
 def known_failures():
-    """Test and target names listed in the failing-tests table of the known-issues list."""
+    """(build, test) pairs listed in the failing-tests table of the known-issues
+    list, and the rows that could not be read.
+
+    A row names a build and a test, each as a literal. A row with an empty test
+    cell names a make target that fails without a failing test.
+    """
     if not KNOWN_ISSUES.is_file():
-        return set()
+        return set(), []
     text = KNOWN_ISSUES.read_text()
-    start = text.find("Failing tests")
+    start = text.find("\nFailing tests\n")
     if start < 0:
-        return set()
+        return set(), []
     end = text.find("\n\n\n", start)
     section = text[start:] if end < 0 else text[start:end]
-    return set(re.findall(r"^   \* - ``([\w.]+)``", section, re.MULTILINE))
+    listed, unreadable = set(), []
+    literal = r"``([\w.\-]+)``"
+    for cells in table_rows(section):
+        build = re.fullmatch(literal, cells[0])
+        test = re.fullmatch(literal, cells[1]) if len(cells) > 1 else None
+        if len(cells) != 3 or not build or not (test or cells[1] == ""):
+            unreadable.append(" | ".join(cells))
+            continue
+        listed.add((build.group(1), test.group(1) if test else ""))
+    return listed, unreadable
 
 
 def stamps(results, target):
@@ -71,7 +123,10 @@ def stamps(results, target):
 
 def summarize(results, targets):
     passed = failed = known = 0
-    listed = known_failures()
+    listed, unreadable = known_failures()
+    for row in unreadable:
+        print(f"FAIL {KNOWN_ISSUES.name}: unreadable row of Failing tests: {row}")
+        failed += 1
     rows = []
     for target in targets:
         files = sorted((results / target).glob("*.xml"))
@@ -79,10 +134,11 @@ def summarize(results, targets):
         counts = [0, 0]
         counted_failure = False
         for path in files:
+            build = path.stem
             try:
                 cases = read_cases(path)
             except ET.ParseError:
-                print(f"FAIL {target}: unreadable {path.name}")
+                print(f"FAIL {target} {build}: unreadable {path.name}")
                 failed += 1
                 counts[1] += 1
                 counted_failure = True
@@ -91,15 +147,15 @@ def summarize(results, targets):
                 if ok:
                     passed += 1
                     counts[0] += 1
-                    if name in listed:
-                        print(f"PASS {target}: {name} passes but is listed as failing")
-                elif name in listed:
-                    print(f"KNOWN FAIL {target}: {name}")
+                    if (build, name) in listed:
+                        print(f"PASS {target} {build}: {name} passes but is listed as failing")
+                elif (build, name) in listed:
+                    print(f"KNOWN FAIL {target} {build}: {name}")
                     known += 1
                     counts[1] += 1
                     counted_failure = True
                 else:
-                    print(f"FAIL {target}: {name}")
+                    print(f"FAIL {target} {build}: {name}")
                     failed += 1
                     counts[1] += 1
                     counted_failure = True
@@ -110,7 +166,7 @@ def summarize(results, targets):
         if not counted_failure and (target_failed or not files):
             reason = "target failed" if target_failed else "no results"
             counts[1] += 1
-            if target in listed:
+            if (target, "") in listed:
                 print(f"KNOWN FAIL {target}: {reason}")
                 known += 1
             else:
