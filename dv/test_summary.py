@@ -69,7 +69,7 @@ KNOWN_ISSUES = Path(__file__).resolve().parents[1] / "doc" / "known_issues.rst"
 
 
 def table_rows(section):
-    """Rows of the first list-table in SECTION, as lists of cell texts, header
+    """Rows of the list-table in SECTION, as lists of cell texts, header
     rows left out."""
     rows = []
     header_rows = 0
