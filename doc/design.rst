@@ -46,6 +46,8 @@ Units
 * ``atl_gated_bank`` is a flop array with one write port, clocked in groups through clock gates. A group's gate opens only in a cycle that writes one of its entries (and in reset, for a bank with a reset value). The completer's slot sources, issue epochs and slot links, the reorder buffer's append attributes and local read lengths, the timeout engine's tag information and the gated storage of the flop FIFO use it. Banks that are written by several ports in one cycle, or set and cleared bit by bit (tag state, health, ID lists, drain trackers, slot and completion flags, walk flags), keep their own gates.
 * ``atl_read_stage`` is the two-entry read stage behind a RAM, shared by the RAM FIFO and the link's receive queues.
 
+The flop FIFO ``atl_fifo`` and the flop model of ``atl_ram_1r1w`` hold exactly DEPTH or WORDS entries, but their pointers and addresses span the next power of two. Where the two differ, we read through a table padded with zero words up to the full range, so a pointer past the last entry reads zero in simulation and in the netlist alike instead of an undefined value. The reorder buffer's three-entry read output queue takes this path. So do its 576-word list of next tokens and the ingress's 516-entry request queue in simulation and lint, but synthesis maps those two to register-file macros, where a row past the last tile reads zero and an address past the end within the last tile reads a macro word that is never written. At a power of two the read is a plain array index. ``atl_rr_pick`` reads its group through the same kind of table when its group count is no power of two.
+
 Every unit is parameterized in its tag count, so the formal harness can build the tracking core at 8 tags.
 
 Tags, tokens and generations

@@ -583,3 +583,5 @@ Running
 -------
 
 ``make test`` runs every unit test, every top-level functional test and the five measurement targets on the simulator named in ``tools/``, apart from ``idle_target`` and the link and table unit benches, which always run on Verilator. ``SIM=verilator`` runs the same tests on Verilator. The model's own unit tests run as ``test_model``. The targets run in parallel, ``TEST_JOBS`` at once (the number of cores by default), each with its output in ``build/results/<target>.log``. Each measurement target fails on a miss of its requirement and can also be run alone: ``make perf`` and ``make perf_bridge`` print one line per case, such as ``perf one_id: 100.00``, and fail below 95%, ``make timeout_window`` prints the earliest and latest completion per setting in units of T and fails outside T to 1.25T, ``make fail_target`` prints the worst completion time after the failure and fails above 1,500 cycles, and ``make idle_target`` prints the toggles seen in storage and fails on any. Results go to ``build/`` unless ``BUILD`` says otherwise.
+
+At the end ``make test`` reads every cocotb results file that its targets wrote, prints one line per target and then the total as ``N passed, N failed``. Each failure is printed with its target, its build and its test name (``FAIL test_unit_gated_bank unit_gated_bank_d12_g4_reset: test_atl_gated_bank.test_gate_enables``). A failure listed under Failing tests in the known-issues list for the same build and test is counted as a known failure and does not fail the run. A target that leaves no results, or fails without a failing test, counts as one failure.
