@@ -15,11 +15,11 @@ DEFAULT_SIM ?= poppy
 # reported as clocking the gated bank (SV-258), and the race search behind
 # those reports runs out of work (SV-291). The second run reads the wrapper's
 # latch model and must show neither, which is what waives them in the first.
-# Any other warning fails, except SV-276 on the token, slot and pointer arrays
-# of 516 and 576 entries and on the FIFO memory of a depth that is no power of
-# two, whose indexes never pass the end by construction.
+# Any other warning fails, except SV-276 on the reorder buffer's token arrays
+# of 576 entries, whose reads are not yet kept in range as those of the shared
+# FIFO and RAM modules are.
 LINT_GATE_WAIVED := SV-258 SV-291
-LINT_RANGE_WAIVED := \[0:515\]|\[0:575\]|\[575:0\]|atl_fifo\.sv:[0-9]+: this read of (mem|g_gated\.bank_q) 
+LINT_RANGE_WAIVED := rtl/rob/atl_rob\.sv:[0-9]+: this read of [a-z_]+ can pass the end of \[(0:575|575:0)\]
 
 define synth_lint
 	@mkdir -p $(4)
