@@ -68,7 +68,7 @@ class BridgeLink(LinkModel):
             if message_vc(header) != vc:
                 self.env.fail(f"type {header.mtype} sent on VC {vc} at cycle {cycle}")
             self.take_credits(vc, message_credits(header), cycle)
-            self.tx_open = Message(header, [], vc, cycle, self.next_order())
+            self.tx_open = Message(header, [], vc, cycle, self.next_order(), raw_header=word)
             self.vc1_pending.append(self.tx_open)
         message = self.tx_open
         if vc != message.vc:
@@ -113,10 +113,11 @@ class Inbound:
     before: set = None
     issued: bool = False
     answered_cycle: int = None
+    dst: int = SRC_NODE
 
     def header(self):
         return Header(mtype=self.mtype, tag=self.tag, gen=self.gen, session=self.session, src=self.src,
-                      dst=SRC_NODE, tclass=self.tclass, len=self.beats - 1 if self.mtype != MsgType.DRAIN_MARKER else 0,
+                      dst=self.dst, tclass=self.tclass, len=self.beats - 1 if self.mtype != MsgType.DRAIN_MARKER else 0,
                       marker=self.marker, prot=self.prot,
                       addr=self.addr if self.mtype != MsgType.DRAIN_MARKER else 0)
 
@@ -198,6 +199,7 @@ class FarNode:
         return self.post(request)
 
     def post(self, request):
+        request.dst = self.env.src_node
         request.post_cycle = self.env.cycle
         self.open[(request.src, request.tag)] = request
         self.sent += 1
@@ -290,8 +292,8 @@ class FarNode:
         problems = []
         if header.mtype != expected_type:
             problems.append(f"type {header.mtype} instead of {expected_type}")
-        if header.src != SRC_NODE:
-            problems.append(f"src {header.src:#x} instead of {SRC_NODE:#x}")
+        if header.src != self.env.src_node:
+            problems.append(f"src {header.src:#x} instead of {self.env.src_node:#x}")
         for name in ("gen", "session", "tclass", "marker"):
             if getattr(header, name) != getattr(request, name):
                 problems.append(f"{name} {getattr(header, name)} instead of {getattr(request, name)}")

@@ -209,6 +209,7 @@ class Env:
         self.log = logging.getLogger("cocotb.tb")
         self.rng = random.Random(seed)
         self.regs = load_register_map()
+        self.src_node = SRC_NODE
         self.model = RequesterModel(Config(aperture_base=0, window_shift=WINDOW_SHIFT, src_node=SRC_NODE))
         self.errors = []
         self.cycle = 0
@@ -309,9 +310,11 @@ class Env:
 
     async def reset(self, cycles=10):
         await self.enter_reset()
+        # The node number is a strap, so a test changes it only in reset
+        self.dut.src_node.value = self.src_node
         await self.cycles(cycles)
         self.model.reset(self.cycle)
-        self.model.cfg = Config(aperture_base=0, window_shift=WINDOW_SHIFT, src_node=SRC_NODE)
+        self.model.cfg = Config(aperture_base=0, window_shift=WINDOW_SHIFT, src_node=self.src_node)
         self.model.reset_counters()
         self.axi.reset_state()
         self.link.reset_state()

@@ -17,6 +17,7 @@ class Message:
     order: int = 0
     complete: bool = False
     note: str = ""
+    raw_header: int = None
 
 
 class LinkModel:
@@ -218,7 +219,7 @@ class LinkModel:
                 self.env.fail(f"header lane carries type {header.mtype} at cycle {cycle}")
             self.check_reserved(word, cycle)
             self.take_credits(0, 1, cycle)
-            message = Message(header, [], 0, cycle, self.next_order(), complete=True)
+            message = Message(header, [], 0, cycle, self.next_order(), complete=True, raw_header=word)
             self.vc0_pending.append(message)
             self.tx_beats[0] += 1
         self.deliver(cycle)
@@ -264,7 +265,7 @@ class LinkModel:
             if header.mtype in (MsgType.RD_REQ, MsgType.DRAIN_MARKER):
                 self.env.fail(f"header-only type {header.mtype} on the TX data lane at cycle {cycle}")
             self.take_credits(vc, message_credits(header), cycle)
-            message = Message(header, [], vc, cycle, self.next_order())
+            message = Message(header, [], vc, cycle, self.next_order(), raw_header=word)
             self.tx_open = message
             if vc == 0:
                 self.vc0_pending.append(message)
