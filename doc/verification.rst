@@ -300,6 +300,36 @@ A third set of tests runs on ``atl_bridge_top`` as well. ``dv/tb/atl_bridge_env.
      - toggle coverage of the table, timer and reorder storage over 50,000 idle cycles after traffic
      - idle target
 
+Ends of the ranges
+------------------
+
+``make test_ranges`` runs ``dv/tb/test_ranges.py`` on the requester build, and ``make test_ranges_bridge`` runs ``dv/tb/test_ranges_bridge.py`` on the bridge build. These tests put every tag and every local completion slot in use at once, and drive every field of the message header to both ends of its range in each direction. The usual model and scoreboard check them, and a port monitor (``dv/tb/atl_port_monitor.py``) fails a test when R or B drops VALID or changes its payload while it waits for READY.
+
+R and B are held low in random stretches, mostly of 1 to 12 cycles and now and then of 150 to 900 cycles. Both are also held low while the first held responses arrive, so the block's output slices keep a beat for hundreds of cycles with the reorder buffer full behind them. TIMEBASE_DIV is 64 in the requester tests, which makes T 215,040 cycles, so nothing times out however long a response or a completion is held.
+
+Note that the interface specification gives no limit on the read data of outstanding reads, but the block takes no further read once 512 beats are outstanding. The tests that fill every tag therefore keep their reads to 512 beats in all, mostly 64 B reads, with writes of 1 to 4 beats beside them.
+
+The completer's answers are not checked with the reference model's header class alone. ``dv/tb/atl_wire.py`` packs header words straight from the table in the interface specification's section Message header, and the bridge test compares every answer on the link with the word it gives, bit for bit. The specification leaves prot open in responses, the marker in read and write responses, and the status in drain answers, so those three fields are left out of the comparison.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+     - Covers
+   * - ``test_all_tags_and_local_tokens_many_ids``
+     - 512 link requests on 16 IDs (IDs 0 and 255 among them) held at a slow node, then 104 local completions (DECODE, UNSUPPORTED and DEST_FAILED) behind the requests that hold tags 0 and 511, behind the other IDs and on an ID of their own, and 8 link requests that wait for a tag. The responses are released with tags 511 and 0 first, and in a second round with them last
+     - exactly-once completion, per-ID order, data and codes with every tag and every local slot in use, ``TAG_COUNT`` at 0 free, at least 64 local completions open at once
+   * - ``test_all_tags_and_local_tokens_one_id``
+     - 512 link requests and 64 local completions interleaved on ID 0, then 32 more local completions and 6 link requests, answered from tag 511 down to tag 0. A second round on ID 255 answers tags 0 and 511 last
+     - the same on one ID, where the whole reorder buffer drains in one burst
+   * - ``test_response_header_extremes``
+     - 8,704 requests with node 1,023 and destinations 0 and 1,022, so tags 0 and 511 each carry every generation, then 1,088 with node 0 and destination 1,023. Answers to tags 0 and 511 take every status and have every reserved bit set, with stale copies under each of the 15 other generations and another session, and a duplicate after them. Other tags get stale copies one generation off on either side in 5% of answers
+     - generations 15 and 0 on both sides of the wrap, reserved bits ignored on receipt, codes 0 and 10 to 12 on tags 0 and 511, ``CNT_RSP_STALE`` plus ``CNT_RSP_DUPLICATE`` equal to the copies sent, ``CNT_RSP_CLAIMED`` equal to the requests
+   * - ``test_completer_header_extremes``
+     - inbound requests on tags 0 and 511 from nodes 0x3FF, 0x0FF, 0x100 and 0x001 to node 0, then from 0x000, 0x0FF, 0x100 and 0x3FE to node 0x3FF (two sources sharing a master ID in each half). Each source and tag sends 20 messages (every generation, wrapping), writes of 64 B and 256 B with their read-backs, every session, class, prot and marker number, reserved bits set in some, the top line of the 64-bit address space, and VC 0 messages of types 3 to 7. Local memory answers OKAY, SLVERR, DECERR or after the local timeout (LOCAL_EPOCH_TICKS 16)
+     - every completer answer word for word against the specification's layout, statuses 0 to 3, the local timeout window, ``CNT_CPL_LOCAL_TIMEOUT`` and ``CNT_CPL_LATE_DROPPED``, other VC 0 types dropped with their credit returned
+
 Resets against the port rules
 -----------------------------
 

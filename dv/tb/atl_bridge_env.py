@@ -110,7 +110,7 @@ class Inbound:
     expected: list = None
     status: int = RspStatus.OKAY
     allowed_status: frozenset = None
-    before: set = None
+    before: list = None
     issued: bool = False
     answered_cycle: int = None
     dst: int = SRC_NODE
@@ -246,9 +246,10 @@ class FarNode:
         self.arrivals += 1
         request.arrival = self.arrivals
         if request.mtype == MsgType.DRAIN_MARKER:
-            request.before = {key for key, other in self.open.items()
+            # The requests themselves, not their tags, because a source may reuse a tag before the answer
+            request.before = [other for other in self.open.values()
                               if other.src == request.src and other.arrival is not None and other is not request
-                              and other.mtype != MsgType.DRAIN_MARKER}
+                              and other.mtype != MsgType.DRAIN_MARKER]
             return
         behavior = self.plan.get(request.addr, ("okay",))
         kind = behavior[0]
@@ -319,7 +320,7 @@ class FarNode:
         elif len(message.beats) != 1:
             problems.append(f"{len(message.beats)} beats")
         if request.mtype == MsgType.DRAIN_MARKER:
-            waiting = sorted(tag for (src, tag) in request.before if (src, tag) in self.open)
+            waiting = sorted(other.tag for other in request.before if other.answered_cycle is None)
             if waiting:
                 problems.append(f"answered while {len(waiting)} earlier requests are open, first tag {waiting[0]}")
         if problems:

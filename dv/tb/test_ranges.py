@@ -427,6 +427,7 @@ async def edge_responses(env, backpressure, count, dests):
 
     env.link.tx_listeners.append(on_transmit)
     history_start = len(env.model.history)
+    copies_start = env.remote.stale_sent + env.remote.duplicates_sent
     issued = 0
     while issued < count and not env.errors:
         if env.axi.ar.count() < 8 and env.axi.aw.count() < 4:
@@ -441,6 +442,25 @@ async def edge_responses(env, backpressure, count, dests):
     for request in env.model.history[history_start:]:
         if request.tag in EDGE_TAGS:
             codes[request.tag].add(request.code)
+
+    # Every copy is stale or a duplicate and every genuine answer is claimed,
+    # so the counters must add up exactly
+    for _ in range(20000):
+        if env.remote.idle() and env.link.rx_idle():
+            break
+        await RisingEdge(env.dut.clk)
+    await env.cycles(20)
+    counts = {name: await env.read_reg(f"CNT_RSP_{name.upper()}")
+              for name in ("claimed", "late", "stale", "duplicate", "malformed")}
+    copies = env.remote.stale_sent + env.remote.duplicates_sent - copies_start
+    links = sum(1 for request in env.model.history[history_start:] if request.link)
+    env.log.info("counters %s after %d link requests and %d copies", counts, links, copies)
+    if counts["stale"] + counts["duplicate"] != copies:
+        env.fail(f"CNT_RSP_STALE {counts['stale']} and CNT_RSP_DUPLICATE {counts['duplicate']} add up to "
+                 f"{counts['stale'] + counts['duplicate']}, expected the {copies} copies sent")
+    if counts["claimed"] != links or counts["late"] or counts["malformed"]:
+        env.fail(f"CNT_RSP_CLAIMED {counts['claimed']} for {links} link requests, CNT_RSP_LATE {counts['late']}, "
+                 f"CNT_RSP_MALFORMED {counts['malformed']}, expected 0 for both")
     return seen, codes
 
 

@@ -35,6 +35,7 @@ class WireChecker:
     def __init__(self, env):
         self.env = env
         self.checked = 0
+        self.timeouts = []
         self.fields = {"type": set(), "tag": set(), "gen": set(), "session": set(), "src": set(), "dst": set(),
                        "class": set(), "len": set(), "status": set(), "marker": set()}
         env.link.completer_listeners.insert(0, self.on_message)
@@ -46,10 +47,13 @@ class WireChecker:
             # The far node's own check reports an answer to nothing
             return
         marker = request.mtype == MsgType.DRAIN_MARKER
+        status = request.status
+        if request.allowed_status and header.status in request.allowed_status:
+            status = header.status
         expected = wire_word(type=RESPONSE_TYPE[request.mtype], tag=request.tag, gen=request.gen,
                              session=request.session, src=self.env.src_node, dst=request.src,
                              **{"class": request.tclass}, len=0 if marker else request.beats - 1,
-                             status=0 if marker else request.status, marker=request.marker if marker else 0,
+                             status=0 if marker else status, marker=request.marker if marker else 0,
                              prot=0, reserved=0, addr=0)
 
         # The specification gives no prot in a response, no marker outside a drain answer and no status in
@@ -60,6 +64,8 @@ class WireChecker:
             self.env.fail(f"completer answer to source {request.src:#x} tag {request.tag} gen {request.gen} "
                           f"at cycle {cycle}: " + "; ".join(problems))
         self.checked += 1
+        if not marker and header.status == RspStatus.TIMEOUT:
+            self.timeouts.append((request, cycle))
         for name, value in (("type", RESPONSE_TYPE[request.mtype]), ("tag", request.tag), ("gen", request.gen),
                             ("session", request.session), ("src", self.env.src_node), ("dst", request.src),
                             ("class", request.tclass), ("len", 0 if marker else request.beats - 1),
@@ -138,7 +144,7 @@ def other_types(env, src):
         env.link.send(message)
 
 
-async def phase(env, src_node, sources, session):
+async def phase(env, checker, src_node, sources, session):
     env.src_node = src_node
     await env.bring_up(windows=4, session=session, local_epoch=LOCAL_EPOCH)
     for window in range(4):
@@ -146,6 +152,7 @@ async def phase(env, src_node, sources, session):
     period = env.local_timeout()
     env.local.late_delay = period + period // 2
 
+    timeouts_start = len(checker.timeouts)
     late_posts = {}
     streams = [cocotb.start_soon(stream(env, src, tag, 2 * index + side, late_posts))
                for index, src in enumerate(sources) for side, tag in enumerate(EDGE_TAGS)]
@@ -164,9 +171,9 @@ async def phase(env, src_node, sources, session):
     await env.wait_far_quiet(limit=4 * period)
 
     # Local timeout window of the interface specification's Completer section, with 64 cycles to reach the link
-    late = [request for request in env.far.answered if request.status == RspStatus.TIMEOUT]
-    for request in late:
-        waited = request.answered_cycle - request.arrival_cycle
+    late = checker.timeouts[timeouts_start:]
+    for request, cycle in late:
+        waited = cycle - request.arrival_cycle
         latest = period + period // 32 + 256 + 64
         if not period <= waited <= latest:
             env.fail(f"local timeout of source {request.src:#x} tag {request.tag} answered after {waited} cycles, "
@@ -194,8 +201,8 @@ async def test_completer_header_extremes(dut):
     checker = WireChecker(env)
     env.axi.set_ready(0.7, env.rng)
 
-    late = await phase(env, 0x000, (0x3FF, 0x0FF, 0x100, 0x001), session=15)
-    late += await phase(env, 0x3FF, (0x000, 0x0FF, 0x100, 0x3FE), session=0)
+    late = await phase(env, checker, 0x000, (0x3FF, 0x0FF, 0x100, 0x001), session=15)
+    late += await phase(env, checker, 0x3FF, (0x000, 0x0FF, 0x100, 0x3FE), session=0)
 
     fields = checker.fields
     env.log.info("%d completer answers checked word for word, %d by local timeout", checker.checked, len(late))
