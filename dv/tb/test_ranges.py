@@ -104,13 +104,21 @@ async def settle(env, quiet=400, limit=20000):
     return peak
 
 
-def issue_link(env, axi_id, write, beats, window=None):
-    window = env.rng.randrange(FAILED_WINDOW) if window is None else window
-    addr = env.address(window, beats)
+def issue_link(env, axi_id, write, beats, window=None, addr=None, prot=0):
+    if addr is None:
+        addr = env.address(env.rng.randrange(FAILED_WINDOW) if window is None else window, beats)
     if write:
-        env.axi.write(axi_id, addr, beats - 1)
+        env.axi.write(axi_id, addr, beats - 1, prot=prot)
     else:
-        env.axi.read(axi_id, addr, beats - 1)
+        env.axi.read(axi_id, addr, beats - 1, prot=prot)
+
+
+def window_address(env, window, beats, shift):
+    """An address in a window of 2**shift bytes, at the window's top line one time in eight."""
+    base = env.model.cfg.aperture_base + (window << shift)
+    page = (1 << shift) // 4096 - 1 if env.rng.random() < 0.125 else env.rng.randrange((1 << shift) // 4096)
+    line = 64 - beats if page == (1 << shift) // 4096 - 1 else env.rng.randrange(64 - beats + 1)
+    return base + page * 4096 + line * 64
 
 
 class LinkPlan:
@@ -414,10 +422,15 @@ class EdgeRemote(RemoteNode):
         super().post(dest, Message(header, self.poison(beats), 1, note=note), cycle, behavior)
 
 
-async def edge_responses(env, backpressure, count, dests):
-    """Reads and writes to the given destinations until count requests have gone, most of them 64 B reads."""
-    for window, dest in enumerate(dests):
+async def edge_responses(env, backpressure, count, dests, shift=30):
+    """Reads and writes through the given windows and destinations until count requests have gone, most of
+    them 64 B reads, on 32 IDs in all four classes and with every prot value."""
+    await env.write_reg("WINDOW_SHIFT", shift)
+    env.model.cfg.window_shift = shift
+    for window, dest in dests.items():
         await env.set_map(window, True, dest)
+    for axi_id in range(32):
+        await env.set_class(axi_id, axi_id % 4)
     seen = {tag: set() for tag in EDGE_TAGS}
     codes = {tag: set() for tag in EDGE_TAGS}
 
@@ -433,7 +446,8 @@ async def edge_responses(env, backpressure, count, dests):
         if env.axi.ar.count() < 8 and env.axi.aw.count() < 4:
             share = env.rng.random()
             beats = 1 if share < 0.8 else env.rng.randint(2, 4)
-            issue_link(env, env.rng.randrange(32), share > 0.9, beats, env.rng.randrange(len(dests)))
+            addr = window_address(env, env.rng.choice(list(dests)), beats, shift)
+            issue_link(env, env.rng.randrange(32), share > 0.9, beats, addr=addr, prot=env.rng.randrange(8))
             issued += 1
         else:
             await RisingEdge(env.dut.clk)
@@ -479,7 +493,7 @@ async def test_response_header_extremes(dut):
     env.src_node = 0x3FF
     await bring_up_long(env, windows=0, session=15)
     env.remote.default = Behavior(latency=(10, 60))
-    seen, codes = await edge_responses(env, backpressure, 17 * NUM_TAGS, [0x000, 0x3FE, 0x001, 0x200])
+    seen, codes = await edge_responses(env, backpressure, 17 * NUM_TAGS, {0: 0x000, 1: 0x3FE, 2: 0x001, 3: 0x200})
     expected_codes = {ErrCode.NONE, ErrCode.REMOTE_SLVERR, ErrCode.REMOTE_DECERR, ErrCode.REMOTE_TIMEOUT}
     for tag in EDGE_TAGS:
         missing = sorted(set(range(GEN_MOD)) - seen[tag])
@@ -492,11 +506,12 @@ async def test_response_header_extremes(dut):
                  env.remote.duplicates_sent)
     await env.finish()
 
-    # Node 0, with the largest destination
+    # Node 0, with the largest destination, and windows of 2**54 bytes, so
+    # the message address takes 54 bits and window 1,023 ends at 2**64
     env.src_node = 0x000
     await bring_up_long(env, windows=0, session=0)
     env.remote.default = Behavior(latency=(10, 60))
-    await edge_responses(env, backpressure, 2 * NUM_TAGS + 64, [0x3FF, 0x001, 0x155, 0x2AA])
+    await edge_responses(env, backpressure, 2 * NUM_TAGS + 64, {0: 0x3FF, 1: 0x001, 2: 0x155, 1023: 0x2AA}, 54)
     env.log.info("node 0x000: %d stale and %d duplicate copies sent in both parts", env.remote.stale_sent,
                  env.remote.duplicates_sent)
     await env.finish()
