@@ -305,7 +305,7 @@ Ends of the ranges
 
 ``make test_ranges`` runs ``dv/tb/test_ranges.py`` on the requester build, and ``make test_ranges_bridge`` runs ``dv/tb/test_ranges_bridge.py`` on the bridge build. These tests put every tag and every local completion slot in use at once, and drive every field of the message header to both ends of its range in each direction. The usual model and scoreboard check them, and a port monitor (``dv/tb/atl_port_monitor.py``) fails a test when R or B drops VALID or changes its payload while it waits for READY.
 
-R and B are held low in random stretches, mostly of 1 to 12 cycles and now and then of 150 to 900 cycles. Both are also held low while the first held responses arrive, so the block's output slices keep a beat for hundreds of cycles with the reorder buffer full behind them. TIMEBASE_DIV is 64 in the requester tests, which makes T 215,040 cycles, so nothing times out however long a response or a completion is held.
+R and B are held low in random stretches, mostly of 1 to 12 cycles and now and then of 150 to 900 cycles, with spells of 300 to 600 cycles in which READY toggles every cycle or is high one cycle in four (``dv/tb/atl_backpressure.py``). Both are also held low while the first held responses arrive, so the block's output slices keep a beat for hundreds of cycles with the reorder buffer full behind them. TIMEBASE_DIV is 64 in the requester tests, which makes T 215,040 cycles, so nothing times out however long a response or a completion is held.
 
 Note that the interface specification gives no limit on the read data of outstanding reads, but the block takes no further read once 512 beats are outstanding. The tests that fill every tag therefore keep their reads to 512 beats in all, mostly 64 B reads, with writes of 1 to 4 beats beside them.
 

@@ -1,12 +1,12 @@
 """Top-level tests of the requester build at the ends of the tag, token and header field ranges."""
 
 import os
-import random
 from dataclasses import replace
 
 import cocotb
 from cocotb.triggers import RisingEdge
 
+from atl_backpressure import Backpressure
 from atl_defs import BURST_FIXED, GEN_MOD, NUM_TAGS, ErrCode, MsgType, RspStatus
 from atl_env import Env
 from atl_link_model import Message
@@ -34,39 +34,6 @@ READ_BEATS = 512
 LOCAL_WANTED = 64
 FAILED_WINDOW = 15
 INVALID_WINDOW = 100
-
-
-class Backpressure:
-    """RREADY and BREADY low for random stretches, a few of them hundreds of cycles long."""
-
-    def __init__(self, seed, busy=0.08, short=(1, 12), long=(150, 900), long_share=0.03):
-        self.busy = busy
-        self.short = short
-        self.long = long
-        self.long_share = long_share
-        self.hold = False
-        self.low_cycles = 0
-        self.longest = 0
-        self.seed = seed
-
-    def pattern(self, rng):
-        while True:
-            if self.hold:
-                self.low_cycles += 1
-                yield True
-                continue
-            if rng.random() < self.busy:
-                stretch = rng.randint(*self.long) if rng.random() < self.long_share else rng.randint(*self.short)
-                self.longest = max(self.longest, stretch)
-                for _ in range(stretch):
-                    self.low_cycles += 1
-                    yield True
-            else:
-                yield False
-
-    def attach(self, axi):
-        axi.r.set_pause_generator(self.pattern(random.Random(self.seed)))
-        axi.b.set_pause_generator(self.pattern(random.Random(self.seed + 1)))
 
 
 async def bring_up_long(env, windows=16, session=None):

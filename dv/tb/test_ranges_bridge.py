@@ -5,6 +5,7 @@ import os
 import cocotb
 from cocotb.triggers import RisingEdge
 
+from atl_backpressure import Backpressure
 from atl_bridge_env import BridgeEnv, Inbound
 from atl_defs import BEAT_BYTES, GEN_MOD, NUM_TAGS, MsgType, RspStatus
 from atl_link_model import Message
@@ -199,7 +200,7 @@ async def test_completer_header_extremes(dut):
                              else env.on_link_receive(message, cycle)]
     PortMonitor(env)
     checker = WireChecker(env)
-    env.axi.set_ready(0.7, env.rng)
+    Backpressure(SEED + 531).attach(env.axi)
 
     late = await phase(env, checker, 0x000, (0x3FF, 0x0FF, 0x100, 0x001), session=15)
     late += await phase(env, checker, 0x3FF, (0x000, 0x0FF, 0x100, 0x3FE), session=0)
