@@ -309,7 +309,7 @@ R and B are held low in random stretches, mostly of 1 to 12 cycles and now and t
 
 Note that the interface specification gives no limit on the read data of outstanding reads, but the block takes no further read once 512 beats are outstanding. The tests that fill every tag therefore keep their reads to 512 beats in all, mostly 64 B reads, with writes of 1 to 4 beats beside them.
 
-The completer's answers are not checked with the reference model's header class alone. ``dv/tb/atl_wire.py`` packs header words straight from the table in the interface specification's section Message header, and the bridge test compares every answer on the link with the word it gives, bit for bit. The specification leaves prot open in responses, the marker in read and write responses, and the status in drain answers, so those three fields are left out of the comparison.
+We do not rely on the reference model's header class to check the completer. ``dv/tb/atl_wire.py`` packs header words straight from the table in the interface specification's section Message header, and the bridge test compares every answer on the link with the word it gives, bit for bit. The specification leaves prot open in responses, the marker in read and write responses, and the status in drain answers, so those three fields are left out of the comparison.
 
 .. list-table::
    :header-rows: 1
@@ -324,11 +324,11 @@ The completer's answers are not checked with the reference model's header class 
      - 512 link requests and 64 local completions interleaved on ID 0, then 32 more local completions and 6 link requests, answered from tag 511 down to tag 0. A second round on ID 255 answers tags 0 and 511 last
      - the same on one ID, where the whole reorder buffer drains in one burst
    * - ``test_response_header_extremes``
-     - 8,704 requests on 32 IDs in all four classes and with every prot value, from node 1,023 to destinations 0 and 1,022, so tags 0 and 511 each carry every generation, then 1,088 from node 0 to destination 1,023 with WINDOW_SHIFT 54, so message addresses take 54 bits and window 1,023 reaches the top line of the address space. Answers to tags 0 and 511 take every status and have every reserved bit set, with stale copies under each of the 15 other generations and another session, and a duplicate after them. Other tags get stale copies one generation off on either side in 5% of answers
+     - 8,704 requests on 32 IDs in all four classes and with every prot value, from node 1,023 to destinations 0 and 1,022, so tags 0 and 511 each carry every generation, then 1,088 from node 0 to destination 1,023 with WINDOW_SHIFT 54, so message addresses run from 0 to the last line of a 2\ :sup:`54` byte window and window 1,023 reaches the top line of the address space. Answers to tags 0 and 511 take every status and have every reserved bit set, with stale copies under each of the 15 other generations and another session, and a duplicate after them. Other tags get stale copies one generation off on either side in 5% of answers
      - every request field on the link at both ends of its range, generations 15 and 0 on both sides of the wrap, reserved bits ignored on receipt, codes 0 and 10 to 12 on tags 0 and 511, ``CNT_RSP_STALE`` plus ``CNT_RSP_DUPLICATE`` equal to the copies sent, ``CNT_RSP_CLAIMED`` equal to the requests
    * - ``test_completer_header_extremes``
      - inbound requests on tags 0 and 511 from nodes 0x3FF, 0x0FF, 0x100 and 0x001 to node 0, then from 0x000, 0x0FF, 0x100 and 0x3FE to node 0x3FF (two sources sharing a master ID in each half). Each source and tag sends 20 messages (every generation, wrapping), writes of 64 B and 256 B with their read-backs, every session, class, prot and marker number, reserved bits set in some, the top line of the 64-bit address space, and VC 0 messages of types 3 to 7. Local memory answers OKAY, SLVERR, DECERR or after the local timeout (LOCAL_EPOCH_TICKS 16)
-     - every completer answer word for word against the specification's layout, statuses 0 to 3, the local timeout window, ``CNT_CPL_LOCAL_TIMEOUT`` and ``CNT_CPL_LATE_DROPPED``, other VC 0 types dropped with their credit returned
+     - every completer answer word for word against the specification's layout, statuses 0 to 3, the local timeout window, ``CNT_CPL_LOCAL_TIMEOUT`` and ``CNT_CPL_LATE_DROPPED``, other VC 0 types dropped, every RX credit back at the end
 
 Resets against the port rules
 -----------------------------

@@ -81,11 +81,15 @@ def issue_link(env, axi_id, write, beats, window=None, addr=None, prot=0):
 
 
 def window_address(env, window, beats, shift):
-    """An address in a window of 2**shift bytes, at the window's top line one time in eight."""
+    """An address in a window of 2**shift bytes, at its first or its last line one time in eight each."""
     base = env.model.cfg.aperture_base + (window << shift)
-    page = (1 << shift) // 4096 - 1 if env.rng.random() < 0.125 else env.rng.randrange((1 << shift) // 4096)
-    line = 64 - beats if page == (1 << shift) // 4096 - 1 else env.rng.randrange(64 - beats + 1)
-    return base + page * 4096 + line * 64
+    pages = (1 << shift) // 4096
+    choice = env.rng.random()
+    if choice < 0.125:
+        return base
+    if choice < 0.25:
+        return base + (pages - 1) * 4096 + (64 - beats) * 64
+    return base + env.rng.randrange(pages) * 4096 + env.rng.randrange(64 - beats + 1) * 64
 
 
 class LinkPlan:

@@ -7,7 +7,7 @@ from cocotb.triggers import RisingEdge
 
 from atl_backpressure import Backpressure
 from atl_bridge_env import BridgeEnv, Inbound
-from atl_defs import BEAT_BYTES, GEN_MOD, NUM_TAGS, MsgType, RspStatus
+from atl_defs import BEAT_BYTES, GEN_MOD, NUM_TAGS, RX_DEPTH, MsgType, RspStatus
 from atl_link_model import Message
 from atl_port_monitor import PortMonitor
 from atl_remote_node import FULL_STROBE, Behavior
@@ -185,6 +185,12 @@ async def phase(env, checker, src_node, sources, session):
         await RisingEdge(env.dut.clk)
     await env.cycles(50)
     await env.finish_bridge(local_counters={"CNT_CPL_LOCAL_TIMEOUT": len(late), "CNT_CPL_LATE_DROPPED": len(late)})
+
+    # Every RX beat, dropped types included, has its credit back
+    if env.link.rx_credits != [RX_DEPTH[0], RX_DEPTH[1]]:
+        env.fail(f"link holds {env.link.rx_credits} RX credits when idle, expected the receive depths "
+                 f"{[RX_DEPTH[0], RX_DEPTH[1]]}")
+    env.check_errors()
     return late
 
 
