@@ -393,9 +393,11 @@ class EdgeRemote(RemoteNode):
         super().post(dest, Message(header, self.poison(beats), 1, note=note), cycle, behavior)
 
 
-async def edge_responses(env, backpressure, count, dests, shift=30):
+async def edge_responses(env, backpressure, count, dests, shift=30, every_generation=False):
     """Reads and writes through the given windows and destinations until count requests have gone, most of
-    them 64 B reads, on 32 IDs in all four classes and with every prot value."""
+    them 64 B reads, on 32 IDs in all four classes and with every prot value. With every_generation, it goes
+    on until tags 0 and 511 have each been sent under every generation, because a tag that some stall holds
+    longer than the others is handed out fewer times."""
     await env.write_reg("WINDOW_SHIFT", shift)
     env.model.cfg.window_shift = shift
     for window, dest in dests.items():
@@ -413,7 +415,10 @@ async def edge_responses(env, backpressure, count, dests, shift=30):
     history_start = len(env.model.history)
     copies_start = env.remote.stale_sent + env.remote.duplicates_sent
     issued = 0
-    while issued < count and not env.errors:
+    while not env.errors:
+        covered = not every_generation or all(len(gens) == GEN_MOD for gens in seen.values())
+        if (issued >= count and covered) or issued >= 2 * count:
+            break
         if env.axi.ar.count() < 8 and env.axi.aw.count() < 4:
             share = env.rng.random()
             beats = 1 if share < 0.8 else env.rng.randint(2, 4)
@@ -464,7 +469,8 @@ async def test_response_header_extremes(dut):
     env.src_node = 0x3FF
     await bring_up_long(env, windows=0, session=15)
     env.remote.default = Behavior(latency=(10, 60))
-    seen, codes = await edge_responses(env, backpressure, 17 * NUM_TAGS, {0: 0x000, 1: 0x3FE, 2: 0x001, 3: 0x200})
+    seen, codes = await edge_responses(env, backpressure, 17 * NUM_TAGS, {0: 0x000, 1: 0x3FE, 2: 0x001, 3: 0x200},
+                                       every_generation=True)
     expected_codes = {ErrCode.NONE, ErrCode.REMOTE_SLVERR, ErrCode.REMOTE_DECERR, ErrCode.REMOTE_TIMEOUT}
     for tag in EDGE_TAGS:
         missing = sorted(set(range(GEN_MOD)) - seen[tag])
