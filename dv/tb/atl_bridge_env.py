@@ -385,6 +385,9 @@ class LocalMemory:
             return AXI_DECERR, 0
         if kind[0] == "late":
             return 0, self.late_delay
+        if kind[0] == "beats":
+            # RRESP of each beat of a read, such as one bad beat inside an OKAY burst
+            return tuple(kind[1]), 0
         return 0, 0
 
     async def run(self):
@@ -424,6 +427,8 @@ class LocalMemory:
                     self.r_index = 0
             if self.r_current is not None:
                 _, _, axi_id, arlen, addr, resp = self.r_current
+                if isinstance(resp, tuple):
+                    resp = resp[self.r_index]
                 dut.m_axi_rvalid.value = 1
                 dut.m_axi_rid.value = axi_id
                 dut.m_axi_rdata.value = self.line(addr + self.r_index * BEAT_BYTES) if resp == 0 else 0

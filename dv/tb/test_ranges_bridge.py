@@ -25,6 +25,9 @@ TOP_OFFSET = (1 << 64) - 0x2_0000_0000 - 4 * BEAT_BYTES
 # Local memory outcome of a pair of requests, in the order of the status field
 OUTCOMES = (("okay",), ("slverr",), ("decerr",), ("late",))
 
+AXI_OKAY, AXI_SLVERR, AXI_DECERR = 0, 2, 3
+AXI_STATUS = {AXI_SLVERR: RspStatus.SLVERR, AXI_DECERR: RspStatus.DECERR}
+
 RESPONSE_TYPE = {MsgType.RD_REQ: MsgType.RD_RSP, MsgType.WR_REQ: MsgType.WR_RSP,
                  MsgType.DRAIN_MARKER: MsgType.DRAIN_ANSWER}
 
@@ -136,6 +139,42 @@ async def answered(env, request, limit=20000):
     env.fail(f"source {request.src:#x} tag {request.tag} gen {request.gen} not answered in {limit} cycles")
 
 
+async def burst(env, sources, count):
+    """Many inbound requests at once, on tags from both ends of the range, so the completer's slots and
+    answer queue fill while two sources share each master ID."""
+    rng = env.rng
+    tags = [tag for pair in zip(range(NUM_TAGS // 2), reversed(range(NUM_TAGS // 2, NUM_TAGS))) for tag in pair]
+    requests = []
+    for index in range(count):
+        src = sources[index % len(sources)]
+        addr = 0x1000000 + index * 4 * BEAT_BYTES
+        outcome = rng.choice(OUTCOMES[:3])
+        env.far.plan[addr] = outcome
+        write = rng.random() < 0.5
+        beats = rng.randint(1, 4)
+        request = Inbound(src, tags[index // len(sources)], rng.randrange(GEN_MOD), rng.randrange(16),
+                          MsgType.WR_REQ if write else MsgType.RD_REQ, addr, beats, tclass=rng.randrange(4),
+                          prot=rng.randrange(8))
+        if write:
+            request.wdata = [rng.getrandbits(512) for _ in range(beats)]
+            request.wstrb = [FULL_STROBE if rng.random() < 0.7 else rng.getrandbits(64) for _ in range(beats)]
+        elif beats > 1 and rng.random() < 0.3:
+            # Errors on some beats of an otherwise OKAY burst. The interface specification does not say which
+            # status wins, but local memory returned an error, so OKAY is wrong.
+            resps = [AXI_OKAY] * beats
+            for bad in rng.sample(range(beats), rng.randint(1, 2)):
+                resps[bad] = rng.choice((AXI_SLVERR, AXI_DECERR))
+            env.far.plan[addr] = ("beats", resps)
+            request.allowed_status = frozenset(AXI_STATUS[resp] for resp in resps if resp != AXI_OKAY)
+        requests.append(post(env, request, rng.choice((0, RESERVED_ONES))))
+    for request in requests:
+        await answered(env, request)
+    partial = sum(1 for request in requests if env.far.plan[request.addr][0] == "beats")
+    env.log.info("burst of %d inbound requests answered, %d reads with errors on some beats", count, partial)
+    if partial < 10:
+        env.fail(f"only {partial} reads with errors on some beats in the burst")
+
+
 def other_types(env, src):
     """VC 0 messages of every type that is not a request or a marker, which the completer takes and drops."""
     for index, mtype in enumerate((3, MsgType.RD_RSP, MsgType.WR_RSP, MsgType.DRAIN_ANSWER, 7)):
@@ -169,6 +208,8 @@ async def phase(env, checker, src_node, sources, session):
     for task in streams:
         if not task.done():
             task.cancel()
+    await env.wait_far_quiet(limit=4 * period)
+    await burst(env, sources, 160)
     await env.wait_far_quiet(limit=4 * period)
 
     # Local timeout window of the interface specification's Completer section, with 64 cycles to reach the link
@@ -220,4 +261,5 @@ async def test_completer_header_extremes(dut):
     for name, values in wanted.items():
         missing = sorted(values - fields[name])
         assert not missing, f"no completer answer had {name} {missing}"
-    assert checker.checked == 2 * 8 * 20, f"{checker.checked} answers checked, expected {2 * 8 * 20}"
+    expected = 2 * (8 * 20 + 160)
+    assert checker.checked == expected, f"{checker.checked} answers checked, expected {expected}"
