@@ -327,7 +327,7 @@ We do not rely on the reference model's header class to check the completer. ``d
      - at least 8,704 requests (17 per tag) on 32 IDs in all four classes and with every prot value, from node 1,023 to destinations 0 and 1,022, and more until tags 0 and 511 have each been sent under every generation, then 1,088 from node 0 to destination 1,023 with WINDOW_SHIFT 54, so message addresses run from 0 to the last line of a 2\ :sup:`54` byte window and window 1,023 reaches the top line of the address space. Answers to tags 0 and 511 take every status and have every reserved bit set, with stale copies under each of the 15 other generations and another session, and a duplicate after them. Other tags get stale copies one generation off on either side in 5% of answers
      - every request field on the link at both ends of its range, generations 15 and 0 on both sides of the wrap, reserved bits ignored on receipt, codes 0 and 10 to 12 on tags 0 and 511, ``CNT_RSP_STALE`` plus ``CNT_RSP_DUPLICATE`` equal to the copies sent, ``CNT_RSP_CLAIMED`` equal to the requests
    * - ``test_completer_header_extremes``
-     - inbound requests on tags 0 and 511 from nodes 0x3FF, 0x0FF, 0x100 and 0x001 to node 0, then from 0x000, 0x0FF, 0x100 and 0x3FE to node 0x3FF (two sources sharing a master ID in each half). Each source and tag sends 20 messages (every generation, wrapping), writes of 64 B and 256 B with their read-backs, every session, class, prot and marker number, reserved bits set in some, the top line of the 64-bit address space, and VC 0 messages of types 3 to 7. Local memory answers OKAY, SLVERR, DECERR or after the local timeout (LOCAL_EPOCH_TICKS 16). Each half ends with a burst of 160 requests at once on tags from both ends of the range, where some reads get SLVERR or DECERR on one or two beats only
+     - inbound requests on tags 0 and 511 from nodes 0x3FF, 0x0FF, 0x100 and 0x001 to node 0, then from 0x000, 0x0FF, 0x100 and 0x3FE to node 0x3FF (two sources sharing a master ID in each half). Each source and tag sends 20 messages (every generation, wrapping), writes of 64 B and 256 B with their read-backs, every session, class, prot and marker number, reserved bits set in some, the top line of the 64-bit address space, and VC 0 messages of types 3 to 7. Local memory answers OKAY, SLVERR, DECERR or after the latest local timeout (LOCAL_EPOCH_TICKS 16), and leaves RVALID and BVALID low in one cycle in five, between the beats of a burst too. The link advertises the smallest credits allowed (6 on VC 0 and 4 on VC 1), so answers wait for credit beside the requester's writes. Each half ends with a burst of 160 requests at once on tags from both ends of the range, where some reads get SLVERR or DECERR on one or two beats only
      - every completer answer word for word against the specification's layout, statuses 0 to 3, an error status (never OKAY) for a read with a bad beat, the local timeout window, ``CNT_CPL_LOCAL_TIMEOUT`` and ``CNT_CPL_LATE_DROPPED``, other VC 0 types dropped, every RX credit back at the end
 
 Resets against the port rules

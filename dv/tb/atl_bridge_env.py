@@ -349,6 +349,7 @@ class LocalMemory:
         self.ready = ready
         self.plan = env.far.plan
         self.late_delay = 0
+        self.gaps = 0.0
         self.memory = {}
         self.reset()
         cocotb.start_soon(self.run())
@@ -363,6 +364,8 @@ class LocalMemory:
         self.r_current = None
         self.r_index = 0
         self.b_current = None
+        self.r_shown = False
+        self.b_shown = False
         self.sequence = 0
         self.accepted = 0
         self.overtakes = 0
@@ -407,11 +410,13 @@ class LocalMemory:
                 self.reset()
                 take = dict.fromkeys(take, False)
             if take["r"]:
+                self.r_shown = False
                 self.r_index += 1
                 if self.r_index > self.r_current[3]:
                     self.reads.remove(self.r_current)
                     self.r_current = None
             if take["b"]:
+                self.b_shown = False
                 if any(read[2] == self.b_current[2] and read[1] < self.b_current[1] for read in self.reads):
                     self.overtakes += 1
                 self.writes.remove(self.b_current)
@@ -425,7 +430,11 @@ class LocalMemory:
                 if ready:
                     self.r_current = min(ready)
                     self.r_index = 0
-            if self.r_current is not None:
+            # With gaps, RVALID and BVALID may stay low for a cycle, between the beats of a burst too, but
+            # never drop once shown until taken
+            self.r_shown = self.r_current is not None and (self.r_shown or not self.gaps
+                                                           or self.rng.random() >= self.gaps)
+            if self.r_shown:
                 _, _, axi_id, arlen, addr, resp = self.r_current
                 if isinstance(resp, tuple):
                     resp = resp[self.r_index]
@@ -442,7 +451,9 @@ class LocalMemory:
                 ready = [item for item in self.writes if item[0] <= self.env.cycle and self.head_of(item, self.writes)]
                 if ready:
                     self.b_current = min(ready)
-            if self.b_current is not None:
+            self.b_shown = self.b_current is not None and (self.b_shown or not self.gaps
+                                                           or self.rng.random() >= self.gaps)
+            if self.b_shown:
                 dut.m_axi_bvalid.value = 1
                 dut.m_axi_bid.value = self.b_current[2]
                 dut.m_axi_bresp.value = self.b_current[5]
@@ -469,8 +480,8 @@ class LocalMemory:
                     self.w_beats = []
             while self.aw_waiting and self.w_bursts:
                 self.finish_write()
-            take["r"] = self.r_current is not None and bool(int(dut.m_axi_rready.value))
-            take["b"] = self.b_current is not None and bool(int(dut.m_axi_bready.value))
+            take["r"] = self.r_shown and bool(int(dut.m_axi_rready.value))
+            take["b"] = self.b_shown and bool(int(dut.m_axi_bready.value))
 
     def finish_write(self):
         axi_id, addr, awlen = self.aw_waiting.popleft()

@@ -189,8 +189,10 @@ async def phase(env, checker, src_node, sources, session):
     await env.bring_up(windows=4, session=session, local_epoch=LOCAL_EPOCH)
     for window in range(4):
         env.remote.behavior[env.model.address_map[window][1]] = Behavior(latency=(20, 80))
+    # Late answers come after the latest local timeout the specification allows (33 epochs and a sweep), so
+    # the completer must always answer them with status 3
     period = env.local_timeout()
-    env.local.late_delay = period + period // 2
+    env.local.late_delay = period + period // 32 + 256 + 200
 
     timeouts_start = len(checker.timeouts)
     late_posts = {}
@@ -241,10 +243,11 @@ async def test_completer_header_extremes(dut):
     with every generation, session, class, marker and prot, 64 B and 256 B, read and write, up to the top
     of the address space, answered OKAY, SLVERR, DECERR and by local timeout; every answer is checked
     field by field, and this node is 0 and then 1,023."""
-    env = BridgeEnv(dut, seed=SEED + 530, memory="hand", read_latency=(5, 40), write_latency=(5, 40),
+    env = BridgeEnv(dut, seed=SEED + 530, tx_depth=(6, 4), memory="hand", read_latency=(5, 40), write_latency=(5, 40),
                     local_ready=0.7)
     env.link.rx_listeners = [lambda message, cycle: None if message.note == "other type"
                              else env.on_link_receive(message, cycle)]
+    env.local.gaps = 0.2
     PortMonitor(env)
     checker = WireChecker(env)
     Backpressure(SEED + 531).attach(env.axi)
