@@ -7,7 +7,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from atl_backpressure import Backpressure
-from atl_defs import BURST_FIXED, GEN_MOD, NUM_TAGS, ErrCode, MsgType, RspStatus
+from atl_defs import BURST_FIXED, GEN_MOD, NUM_LOCAL_TOKENS, NUM_TAGS, ErrCode, MsgType, RspStatus
 from atl_env import Env
 from atl_link_model import Message
 from atl_port_monitor import PortMonitor
@@ -29,9 +29,9 @@ LONG_TIMEBASE = 64
 READ_BEATS = 512
 
 # The interface specification does not give the number of local completions
-# that can wait at once. We offer more than the 64 that the block is built
-# for, so every local slot is in use while the rest wait at AXI.
-LOCAL_WANTED = 64
+# that can wait at once. We offer more than the NUM_LOCAL_TOKENS slots of the
+# model's definitions, so every slot is in use while the rest wait at AXI.
+LOCAL_WANTED = NUM_LOCAL_TOKENS
 FAILED_WINDOW = 15
 INVALID_WINDOW = 100
 
@@ -115,21 +115,24 @@ class LinkPlan:
 
 def issue_local(env, axi_id, write, kind):
     """One request that the ingress completes without a link tag."""
-    axi = env.axi
-    base = env.address(1, 1)
     if kind == 0:
         # Map entry not valid
         addr = (INVALID_WINDOW << 30) + 0x100 * env.rng.randrange(16)
-        axi.write(axi_id, addr, 1) if write else axi.read(axi_id, addr, 3)
+        write_args, read_args = {"addr": addr, "awlen": 1}, {"addr": addr, "arlen": 3}
     elif kind == 1:
         # Outside the aperture, window 1,024
         addr = (1024 << 30) + 0x80
-        axi.write(axi_id, addr, 0) if write else axi.read(axi_id, addr, 2)
+        write_args, read_args = {"addr": addr, "awlen": 0}, {"addr": addr, "arlen": 2}
     elif kind == 2:
-        axi.write(axi_id, base, 0, size=5) if write else axi.read(axi_id, base, 1, burst=BURST_FIXED)
+        addr = env.address(1, 2)
+        write_args, read_args = {"addr": addr, "size": 5}, {"addr": addr, "arlen": 1, "burst": BURST_FIXED}
     else:
         addr = env.address(FAILED_WINDOW, 4)
-        axi.write(axi_id, addr, 3) if write else axi.read(axi_id, addr, 0)
+        write_args, read_args = {"addr": addr, "awlen": 3}, {"addr": addr, "arlen": 0}
+    if write:
+        env.axi.write(axi_id, **write_args)
+    else:
+        env.axi.read(axi_id, **read_args)
 
 
 def take_held(env):
