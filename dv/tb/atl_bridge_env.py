@@ -68,7 +68,7 @@ class BridgeLink(LinkModel):
             if message_vc(header) != vc:
                 self.env.fail(f"type {header.mtype} sent on VC {vc} at cycle {cycle}")
             self.take_credits(vc, message_credits(header), cycle)
-            self.tx_open = Message(header, [], vc, cycle, self.next_order())
+            self.tx_open = Message(header, [], vc, cycle, self.next_order(), raw_header=word)
             self.vc1_pending.append(self.tx_open)
         message = self.tx_open
         if vc != message.vc:
@@ -110,13 +110,14 @@ class Inbound:
     expected: list = None
     status: int = RspStatus.OKAY
     allowed_status: frozenset = None
-    before: set = None
+    before: list = None
     issued: bool = False
     answered_cycle: int = None
+    dst: int = SRC_NODE
 
     def header(self):
         return Header(mtype=self.mtype, tag=self.tag, gen=self.gen, session=self.session, src=self.src,
-                      dst=SRC_NODE, tclass=self.tclass, len=self.beats - 1 if self.mtype != MsgType.DRAIN_MARKER else 0,
+                      dst=self.dst, tclass=self.tclass, len=self.beats - 1 if self.mtype != MsgType.DRAIN_MARKER else 0,
                       marker=self.marker, prot=self.prot,
                       addr=self.addr if self.mtype != MsgType.DRAIN_MARKER else 0)
 
@@ -198,6 +199,7 @@ class FarNode:
         return self.post(request)
 
     def post(self, request):
+        request.dst = self.env.src_node
         request.post_cycle = self.env.cycle
         self.open[(request.src, request.tag)] = request
         self.sent += 1
@@ -244,9 +246,10 @@ class FarNode:
         self.arrivals += 1
         request.arrival = self.arrivals
         if request.mtype == MsgType.DRAIN_MARKER:
-            request.before = {key for key, other in self.open.items()
+            # The requests themselves, not their tags, because a source may reuse a tag before the answer
+            request.before = [other for other in self.open.values()
                               if other.src == request.src and other.arrival is not None and other is not request
-                              and other.mtype != MsgType.DRAIN_MARKER}
+                              and other.mtype != MsgType.DRAIN_MARKER]
             return
         behavior = self.plan.get(request.addr, ("okay",))
         kind = behavior[0]
@@ -290,8 +293,8 @@ class FarNode:
         problems = []
         if header.mtype != expected_type:
             problems.append(f"type {header.mtype} instead of {expected_type}")
-        if header.src != SRC_NODE:
-            problems.append(f"src {header.src:#x} instead of {SRC_NODE:#x}")
+        if header.src != self.env.src_node:
+            problems.append(f"src {header.src:#x} instead of {self.env.src_node:#x}")
         for name in ("gen", "session", "tclass", "marker"):
             if getattr(header, name) != getattr(request, name):
                 problems.append(f"{name} {getattr(header, name)} instead of {getattr(request, name)}")
@@ -317,7 +320,7 @@ class FarNode:
         elif len(message.beats) != 1:
             problems.append(f"{len(message.beats)} beats")
         if request.mtype == MsgType.DRAIN_MARKER:
-            waiting = sorted(tag for (src, tag) in request.before if (src, tag) in self.open)
+            waiting = sorted(other.tag for other in request.before if other.answered_cycle is None)
             if waiting:
                 problems.append(f"answered while {len(waiting)} earlier requests are open, first tag {waiting[0]}")
         if problems:
@@ -346,6 +349,7 @@ class LocalMemory:
         self.ready = ready
         self.plan = env.far.plan
         self.late_delay = 0
+        self.gaps = 0.0
         self.memory = {}
         self.reset()
         cocotb.start_soon(self.run())
@@ -360,6 +364,8 @@ class LocalMemory:
         self.r_current = None
         self.r_index = 0
         self.b_current = None
+        self.r_shown = False
+        self.b_shown = False
         self.sequence = 0
         self.accepted = 0
         self.overtakes = 0
@@ -382,6 +388,9 @@ class LocalMemory:
             return AXI_DECERR, 0
         if kind[0] == "late":
             return 0, self.late_delay
+        if kind[0] == "beats":
+            # RRESP of each beat of a read, such as one bad beat inside an OKAY burst
+            return tuple(kind[1]), 0
         return 0, 0
 
     async def run(self):
@@ -401,11 +410,13 @@ class LocalMemory:
                 self.reset()
                 take = dict.fromkeys(take, False)
             if take["r"]:
+                self.r_shown = False
                 self.r_index += 1
                 if self.r_index > self.r_current[3]:
                     self.reads.remove(self.r_current)
                     self.r_current = None
             if take["b"]:
+                self.b_shown = False
                 if any(read[2] == self.b_current[2] and read[1] < self.b_current[1] for read in self.reads):
                     self.overtakes += 1
                 self.writes.remove(self.b_current)
@@ -419,8 +430,14 @@ class LocalMemory:
                 if ready:
                     self.r_current = min(ready)
                     self.r_index = 0
-            if self.r_current is not None:
+            # With gaps, RVALID and BVALID may stay low for a cycle, between the beats of a burst too, but
+            # never drop once shown until taken
+            self.r_shown = self.r_current is not None and (self.r_shown or not self.gaps
+                                                           or self.rng.random() >= self.gaps)
+            if self.r_shown:
                 _, _, axi_id, arlen, addr, resp = self.r_current
+                if isinstance(resp, tuple):
+                    resp = resp[self.r_index]
                 dut.m_axi_rvalid.value = 1
                 dut.m_axi_rid.value = axi_id
                 dut.m_axi_rdata.value = self.line(addr + self.r_index * BEAT_BYTES) if resp == 0 else 0
@@ -434,7 +451,9 @@ class LocalMemory:
                 ready = [item for item in self.writes if item[0] <= self.env.cycle and self.head_of(item, self.writes)]
                 if ready:
                     self.b_current = min(ready)
-            if self.b_current is not None:
+            self.b_shown = self.b_current is not None and (self.b_shown or not self.gaps
+                                                           or self.rng.random() >= self.gaps)
+            if self.b_shown:
                 dut.m_axi_bvalid.value = 1
                 dut.m_axi_bid.value = self.b_current[2]
                 dut.m_axi_bresp.value = self.b_current[5]
@@ -461,8 +480,8 @@ class LocalMemory:
                     self.w_beats = []
             while self.aw_waiting and self.w_bursts:
                 self.finish_write()
-            take["r"] = self.r_current is not None and bool(int(dut.m_axi_rready.value))
-            take["b"] = self.b_current is not None and bool(int(dut.m_axi_bready.value))
+            take["r"] = self.r_shown and bool(int(dut.m_axi_rready.value))
+            take["b"] = self.b_shown and bool(int(dut.m_axi_bready.value))
 
     def finish_write(self):
         axi_id, addr, awlen = self.aw_waiting.popleft()
