@@ -50,20 +50,40 @@ endef
 # Full-size synthesis at the slow corner
 include $(ROOT)/syn/asap7.mk
 
-# $(call synth,TOP,FILELIST,OUTDIR,UNITS) keeps the modules named in UNITS; the
+# $(call synth_run,TOP,FILELIST,OUTDIR,UNITS,SDC,PARAMETERS,ENVIRONMENT) keeps
+# the modules named in UNITS and gives the top the parameters NAME=VALUE; the
 # summary notes of the run are kept in OUTDIR/summary.txt beside the reports
-define synth
+define synth_run
 	@test -d "$(ASAP7_LIB_DIR)" || { echo "no ASAP7 platform at '$(ASAP7_DIR)': set FLOW_HOME"; exit 1; }
 	@mkdir -p $(3); rm -f $(3)/run.json
-	$(GATESYN) --run-record $(3)/run.json $(ROOT)/tools/synth.tcl $(1) $(2) $(ROOT)/syn/atl.sdc $(3) $(JOBS) \
-	  $(subst $(space),$(comma),$(strip $(4))) $(ASAP7_SS_LIBS) -- $(ATL_MACRO_LIBS) > $(3)/synth.log 2>&1 || { tail -20 $(3)/synth.log; exit 1; }
+	$(7) $(GATESYN) --run-record $(3)/run.json $(ROOT)/tools/synth.tcl $(1) $(2) $(5) $(3) $(JOBS) \
+	  '$(subst $(space),$(comma),$(strip $(4)))' '$(subst $(space),$(comma),$(strip $(6)))' \
+	  $(ASAP7_SS_LIBS) -- $(ATL_MACRO_LIBS) > $(3)/synth.log 2>&1 || { tail -20 $(3)/synth.log; exit 1; }
 	@grep -h 'FLOW-040\|FLOW-042\|FLOW-046' $(3)/synth.log | tee $(3)/summary.txt
 	@cat $(3)/results.rpt $(3)/worst_ends.rpt >> $(3)/summary.txt
 	@cat $(3)/results.rpt
+endef
+
+# $(call synth,TOP,FILELIST,OUTDIR,UNITS) is a whole build at full size, which
+# must have no path from an input port to an output port
+define synth
+	$(call synth_run,$(1),$(2),$(3),$(4),$(ROOT)/syn/atl.sdc,)
 	@grep -qx 'no path is found' $(3)/io_paths.rpt || \
 	  { echo "paths from input ports to output ports in $(1):"; cat $(3)/io_paths.rpt; exit 1; }
 	@echo "no path from an input port to an output port in $(1)"
 endef
+
+# $(call synth_unit,UNIT,FILELIST,OUTDIR,PARAMETERS,SDC) is one unit alone as the
+# top, at the parameters given. The SDC takes the unit from DESIGN_NAME, as
+# in the layout.
+define synth_unit
+	$(call synth_run,$(1),$(2),$(3),,$(5),$(4),DESIGN_NAME=$(1))
+endef
+
+# $(call netlist_json,TOP,NETLIST,JSON) writes the modules, cells and nets of a
+# netlist for the scripts in syn/
+netlist_json = $(GATESYN) json $(addprefix --lib ,$(ASAP7_SS_LIBS)) $(addprefix --macro-lib ,$(ATL_MACRO_LIBS)) \
+  --top $(1) --threads $(JOBS) -o $(3) $(2) > $(3).log 2>&1 || { tail -20 $(3).log; exit 1; }
 
 # $(call unit_timing,UNITS,UNITDIR,OUTDIR,SDC) times each unit netlist of UNITDIR
 # alone under the port budgets of SDC, several at once

@@ -1,9 +1,12 @@
-# gatesyn script: one build at full size, macros mapped, slow corner
-#   gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS UNITS LIB.. -- MACRO_LIB..
+# gatesyn script: one build or one unit, macros mapped, slow corner
+#   gatesyn tools/synth.tcl TOP FILELIST SDC OUTDIR THREADS UNITS PARAMETERS LIB.. -- MACRO_LIB..
+# UNITS and PARAMETERS (NAME=VALUE of the top) are lists split by commas, and
+# may be empty.
 
-lassign $argv top file_list sdc_file out_dir threads units
+lassign $argv top file_list sdc_file out_dir threads units parameters
 set units [split $units ,]
-set rest [lrange $argv 6 end]
+set parameters [split $parameters ,]
+set rest [lrange $argv 7 end]
 set split [lsearch -exact $rest --]
 set cell_libs [lrange $rest 0 [expr {$split - 1}]]
 set macro_libs [lrange $rest [expr {$split + 1}] end]
@@ -34,12 +37,19 @@ foreach lib $macro_libs {
   read_liberty $lib
 }
 
-read_rtl -top $top -define ATL_SYNTH_MACROS -ignore_assertions {*}[read_file_list $file_list]
+set parameter_options {}
+foreach parameter $parameters {
+  lappend parameter_options -parameter $parameter
+}
+read_rtl -top $top -define ATL_SYNTH_MACROS -ignore_assertions {*}$parameter_options \
+  {*}[read_file_list $file_list]
 
 # Units stay modules with the ports of the RTL, so each can be laid out and
 # proved alone. Every other module, the core wrapper and the reset included,
 # is flattened into its parent.
-set_keep_hierarchy -in_place {*}$units
+if {[llength $units] > 0} {
+  set_keep_hierarchy -in_place {*}$units
+}
 
 # Registers keep the polarity of the RTL, so equivalence checks can pair them.
 # Registers without a reset also keep their power-up value: otherwise a stage

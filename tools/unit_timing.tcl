@@ -15,6 +15,19 @@ foreach lib $libs {
 read_verilog $netlist
 link_design -as_written $unit_name
 
+# Cells by kind; the macros also count among the registers here
+set cells [get_cells *]
+set macros [llength [get_cells -quiet -filter {is_macro == true} *]]
+set registers [expr {[llength [all_registers -cells]] - $macros}]
+set clock_gates [llength [get_cells -quiet -filter {ref_name =~ ICG*} *]]
+set area 0.0
+foreach cell $cells {
+  set area [expr {$area + [get_property $cell area]}]
+}
+set channel [open $out_dir/$unit_name.counts w]
+puts $channel [format "%s\t%d\t%d\t%d\t%d\t%.1f" $unit_name [llength $cells] $registers $macros $clock_gates $area]
+close $channel
+
 # Synthesis leaves the trees of nets with many readers to the layout, which
 # builds them anew. Unbuffered they would count as nanoseconds, so such nets
 # count as ideal here; the layout times their trees.
