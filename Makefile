@@ -55,16 +55,27 @@ $(addprefix elab_,$(BUILDS)): elab_%:
 .PHONY: synth $(addprefix synth_,$(BUILDS))
 synth: $(addprefix synth_,$(BUILDS))
 	@echo "units of the two builds, netlist against netlist:"
-	@$(PYTHON) syn/netlist_units.py --compare $(BUILD)/synth/requester/units $(BUILD)/synth/bridge/units
+	@for unit in $(UNITS_bridge); do \
+	  requester=$(BUILD)/synth/requester/units/$$unit.v; bridge=$(BUILD)/synth/bridge/units/$$unit.v; \
+	  [ -f $$requester ] || continue; \
+	  if cmp -s <(sed 1d $$requester) <(sed 1d $$bridge); then echo "$$unit identical"; else echo "$$unit differs"; fi; \
+	done
 
 # Each unit module is also written alone to units/<unit>.v, and the check fails
-# on logic outside the top and the units
+# on logic outside the top and the units. The cells of each unit are counted
+# where it is timed alone.
 $(addprefix synth_,$(BUILDS)): synth_%:
 	$(call synth,$(TOP_$*),$(FLIST_$*),$(BUILD)/synth/$*,$(UNITS_$*))
-	$(PYTHON) syn/netlist_units.py $(BUILD)/synth/$*/$(TOP_$*).v --top $(TOP_$*) \
-	  --units $(subst $(space),$(comma),$(UNITS_$*)) --out $(BUILD)/synth/$* --block-ports syn/unit_budgets.sdc \
-	  $(addprefix --lib ,$(ASAP7_SS_LIBS)) $(addprefix --macro-lib ,$(ATL_MACRO_LIBS))
+	@$(call netlist_json,$(TOP_$*),$(BUILD)/synth/$*/$(TOP_$*).v,$(BUILD)/synth/$*/$(TOP_$*).json)
+	$(PYTHON) syn/netlist_units.py $(BUILD)/synth/$*/$(TOP_$*).v $(BUILD)/synth/$*/$(TOP_$*).json --top $(TOP_$*) \
+	  --units $(subst $(space),$(comma),$(UNITS_$*)) --out $(BUILD)/synth/$* --block-ports syn/unit_budgets.sdc
 	$(call unit_timing,$(UNITS_$*),$(BUILD)/synth/$*/units,$(BUILD)/synth/$*/timing,$(ROOT)/syn/unit_budgets.sdc)
+	@set -o pipefail; awk 'BEGIN {printf "%-15s %9s %9s %6s %5s %10s\n", "unit", "cells", "registers", "macros", "gates", "area um2"} \
+	  FILENAME ~ /counts$$/ {printf "%-15s %9d %9d %6d %5d %10.1f\n", $$1, $$2, $$3, $$4, $$5, $$6; macros += $$4; gates += $$5; next} \
+	  $$1 == "cells" {cells = $$2} $$1 == "registers" {registers = $$2} $$1 == "area" {area = $$2} \
+	  END {printf "%-15s %9d %9d %6d %5d %10.1f\n", "whole build", cells, registers, macros, gates, area}' \
+	  $(foreach unit,$(UNITS_$*),$(BUILD)/synth/$*/timing/$(unit).counts) $(BUILD)/synth/$*/results.rpt \
+	  | tee $(BUILD)/synth/$*/units.txt
 	$(PYTHON) syn/unit_budgets.py $(BUILD)/synth/$*/unit_nets.tsv $(BUILD)/synth/$*/timing \
 	  --tsv $(BUILD)/synth/$*/crossings.tsv > $(BUILD)/synth/$*/crossings.txt
 	@echo "units timed alone under the budgets of syn/unit_budgets.sdc (worst and total slack, ps):"
@@ -129,6 +140,39 @@ $(addprefix layout_bridge_,$(PNR_SHARED_UNITS)): layout_bridge_%: layout_request
 	cp $(call PNR_DIR,requester,$*)/$*.v $(call PNR_DIR,requester,$*)/summary.txt $(call PNR_DIR,bridge,$*)/
 	echo "$(call PNR_DIR,requester,$*)" > $(call PNR_DIR,bridge,$*)/shared_with
 
+# One unit at reduced size
+#
+# A unit that cannot be laid out at full size is synthesized alone, as the
+# top, with its own parameters overridden by REDUCED_PARAMS_<unit> on top of
+# those that the build gives it. Its ports take the budgets of the layout
+# constraints. The reference for the equivalence check is written with the
+# same parameters, and the layout and the check take the netlist from there
+# (REDUCED_NETLIST names another, such as the routed one).
+REDUCED_PARAMS_atl_rob ?= NUM_TAGS=128 NUM_SLOTS=128
+REDUCED_DIR = $(BUILD)/synth/$(1)/reduced/$(2)
+reduced_params = $(strip $(PARAMS_$(1)_$(2)) $(REDUCED_PARAMS_$(2)))
+reduced_netlist = $(or $(REDUCED_NETLIST),$(call REDUCED_DIR,$(1),$(2))/$(2).v)
+
+define reduced_rules
+.PHONY: synth_reduced_$(1)_$(2) layout_reduced_$(1)_$(2) equiv_reduced_$(1)_$(2)
+synth_reduced_$(1)_$(2):
+	@test -n "$$(REDUCED_PARAMS_$(2))" || { echo "no reduced size of $(2): set REDUCED_PARAMS_$(2)"; exit 1; }
+	@rm -rf $$(call REDUCED_DIR,$(1),$(2)); echo "$(2) of the $(1) build at $$(call reduced_params,$(1),$(2))"
+	$$(call synth_unit,$(2),$$(FLIST_$(1)),$$(call REDUCED_DIR,$(1),$(2)),$$(call reduced_params,$(1),$(2)),$$(ROOT)/syn/pnr/atl_layout.sdc)
+	$$(call unit_timing,$(2),$$(call REDUCED_DIR,$(1),$(2)),$$(call REDUCED_DIR,$(1),$(2))/timing,$$(ROOT)/syn/unit_budgets.sdc)
+	@awk '{printf "%s: %d cells, %d registers, %d macros, %d clock gates, %.1f um2\n", $$$$1, $$$$2, $$$$3, $$$$4, $$$$5, $$$$6}' \
+	  $$(call REDUCED_DIR,$(1),$(2))/timing/$(2).counts | tee $$(call REDUCED_DIR,$(1),$(2))/units.txt
+	@mkdir -p $$(call REDUCED_DIR,$(1),$(2))/reference; \
+	  $$(call unit_reference,$(2),$$(FLIST_$(1)),$$(call REDUCED_DIR,$(1),$(2))/reference,$$(call reduced_params,$(1),$(2)))
+
+layout_reduced_$(1)_$(2):
+	$$(call pnr_unit,$(1),$(2),$$(call reduced_netlist,$(1),$(2)),$$(BUILD)/pnr/$(1)/$(2)_reduced)
+
+equiv_reduced_$(1)_$(2):
+	$$(call unit_equivalence,$(2),$$(call reduced_netlist,$(1),$(2)),$$(call REDUCED_DIR,$(1),$(2))/reference,$$(BUILD)/equiv/$(1)/$(2)_reduced)
+endef
+$(foreach build,$(BUILDS),$(foreach unit,$(UNITS_$(build)),$(eval $(call reduced_rules,$(build),$(unit)))))
+
 # Routed netlist of each build: the routed units stitched under the top of
 # the hierarchical netlist of synthesis, in place of the synthesized units,
 # then the netlist tests on it. Every unit must have been laid out.
@@ -166,13 +210,14 @@ gls: $(addprefix gls_,$(BUILDS))
 # a unit that passed in the requester build is not checked twice.
 EQUIV_PARTS_requester = $(UNITS_requester) $(TOP_requester)
 EQUIV_PARTS_bridge = $(UNITS_bridge) $(TOP_bridge)
-unit_netlist = $(if $(findstring %,$(NETLIST_$(1))),$(if $(filter $(2),$(TOP_$(1))),$(BUILD)/synth/$(1)/units/$(2).v,$(subst %,$(2),$(NETLIST_$(1)))),$(BUILD)/equiv/$(1)/netlist/units/$(2).v)
+equiv_netlist = $(if $(findstring %,$(NETLIST_$(1))),$(if $(filter $(2),$(TOP_$(1))),$(BUILD)/synth/$(1)/units/$(2).v,$(subst %,$(2),$(NETLIST_$(1)))),$(BUILD)/equiv/$(1)/netlist/units/$(2).v)
 
 $(addprefix equiv_,$(BUILDS)): equiv_%:
 	@rm -rf $(BUILD)/equiv/$*; mkdir -p $(BUILD)/equiv/$*
-	$(if $(findstring %,$(NETLIST_$*)),,$(PYTHON) syn/netlist_units.py $(NETLIST_$*) --top $(TOP_$*) \
-	  --units $(subst $(space),$(comma),$(UNITS_$*)) --out $(BUILD)/equiv/$*/netlist \
-	  $(addprefix --lib ,$(ASAP7_SS_LIBS)) $(addprefix --macro-lib ,$(ATL_MACRO_LIBS)))
+	$(if $(findstring %,$(NETLIST_$*)),,mkdir -p $(BUILD)/equiv/$*/netlist; \
+	  $(call netlist_json,$(TOP_$*),$(NETLIST_$*),$(BUILD)/equiv/$*/netlist/$(TOP_$*).json); \
+	  $(PYTHON) syn/netlist_units.py $(NETLIST_$*) $(BUILD)/equiv/$*/netlist/$(TOP_$*).json --top $(TOP_$*) \
+	  --units $(subst $(space),$(comma),$(UNITS_$*)) --out $(BUILD)/equiv/$*/netlist)
 	@$(MAKE) --no-print-directory -k $(addprefix equiv_$*_,$(EQUIV_PARTS_$*)) || true
 	@echo "equivalence of the $* build, unit by unit:"; failed=0; \
 	  for unit in $(EQUIV_PARTS_$*); do \
@@ -185,7 +230,7 @@ define equiv_unit_rule
 .PHONY: equiv_$(1)_$(2)
 equiv_$(1)_$(2):
 	@if [ "$(1)" = bridge ] && [ -f $(BUILD)/equiv/requester/$(2)/passed ] && \
-	  cmp -s $(call unit_netlist,$(1),$(2)) $(BUILD)/equiv/requester/$(2)/in/net.v && \
+	  cmp -s $(call equiv_netlist,$(1),$(2)) $(BUILD)/equiv/requester/$(2)/in/net.v && \
 	  cmp -s $(BUILD)/synth/$(1)/reference/$(2).v $(BUILD)/equiv/requester/$(2)/in/ref.v && \
 	  (cd $(BUILD)/equiv/requester/$(2) && sha256sum --quiet -c passed); then \
 	  mkdir -p $(BUILD)/equiv/$(1)/$(2); \
@@ -194,7 +239,7 @@ equiv_$(1)_$(2):
 
 .PHONY: equiv_run_$(1)_$(2)
 equiv_run_$(1)_$(2):
-	$$(call unit_equivalence,$(2),$(call unit_netlist,$(1),$(2)),$(BUILD)/synth/$(1)/reference,$(BUILD)/equiv/$(1)/$(2))
+	$$(call unit_equivalence,$(2),$(call equiv_netlist,$(1),$(2)),$(BUILD)/synth/$(1)/reference,$(BUILD)/equiv/$(1)/$(2))
 endef
 $(foreach build,$(BUILDS),$(foreach unit,$(EQUIV_PARTS_$(build)),$(eval $(call equiv_unit_rule,$(build),$(unit)))))
 

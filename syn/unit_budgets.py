@@ -7,8 +7,7 @@ import sys
 from pathlib import Path
 
 PERIOD = 3000.0
-BLOCK_BUDGET = 0.4 * PERIOD
-TOP_BUDGET = 0.2 * PERIOD
+OUTSIDE = {"block": 0.4 * PERIOD, "top": 0.2 * PERIOD}
 
 # Time kept free on a path through a unit beyond its own delay. Hold repair
 # in the layout pads such a path to at least the spread of the clock tree,
@@ -20,266 +19,172 @@ def base(port):
     return re.sub(r"\[\d+\]$", "", port)
 
 
-def read_ports(timing, unit):
-    """Per port: the unit's share of the worst path through it with the other
-    ports at 0, and its share on paths from or to its own registers alone."""
-    path = Path(timing) / f"{unit}.ports.tsv"
-    if not path.exists():
-        sys.exit(f"no port timing of {unit}: {path}")
-    ports = {}
-    for line in path.read_text().splitlines()[1:]:
-        port, direction, delay, own = line.split("\t")
-        ports[port] = (direction, None if delay == "untimed" else float(delay),
-                       None if own == "untimed" else float(own))
-    return ports
-
-
-def read_through(timing, unit):
-    """Paths from an input straight to an output: input -> [(output, delay)]."""
-    through = {}
-    path = Path(timing) / f"{unit}.through.rpt"
-    if not path.exists():
-        sys.exit(f"no report of paths through {unit}: {path}")
-    for line in path.read_text().splitlines():
-        match = re.match(r"Endpoint (\S+), slack (\S+), from (\S+)", line)
-        if match:
-            through.setdefault(match.group(3), []).append((match.group(1), PERIOD - float(match.group(2))))
-    return through
-
-
-def split(arrival, required, units_before, units_after):
-    """The driver's share in percent: half where both sides fit in it, else the
-    one that leaves every unit on the worst path the same margin, in steps of 5%
-    where they fit."""
-    if units_before == units_after == 1 and arrival <= PERIOD / 2 and required <= PERIOD / 2:
-        return 50
-    if arrival + required > PERIOD:
-        return None
-    margin = (PERIOD - arrival - required) / max(1, units_before + units_after)
-    middle = 100 * (arrival + units_before * margin) / PERIOD
-    for share in sorted(range(5, 100, 5), key=lambda share: abs(share - middle)):
-        if arrival <= share * PERIOD / 100 and required <= (100 - share) * PERIOD / 100:
-            return share
-    return round(middle)
+def read_timing(folder, unit):
+    """The unit's own share of each port, and its paths from an input straight to an output."""
+    ports, through = {}, {}
+    try:
+        for line in (Path(folder) / f"{unit}.ports.tsv").read_text().splitlines()[1:]:
+            port, _, _, own = line.split("\t")
+            ports[port] = 0.0 if own == "untimed" else float(own)
+        for line in (Path(folder) / f"{unit}.through.rpt").read_text().splitlines():
+            if match := re.match(r"Endpoint (\S+), slack (\S+), from (\S+)", line):
+                through.setdefault(match.group(3), []).append((match.group(1), PERIOD - float(match.group(2))))
+    except (OSError, ValueError) as error:
+        sys.exit(f"no port timing of {unit}: {error}")
+    return ports, through
 
 
 class Paths:
     """Latest arrival at each unit output and latest need behind each unit input,
     over the paths that run through units, with the number of units they pass."""
 
-    def __init__(self, ports, through, drivers, readers, room=0.0):
-        self.room = room
-        self.ports = ports
-        self.through = through
-        self.into = {}
-        for unit, sources in through.items():
-            for source, sinks in sources.items():
+    def __init__(self, timing, drivers, readers, room):
+        self.timing, self.room = timing, room
+        self.steps = {"arrival": {}, "need": {}}
+        for unit, (_, through) in timing.items():
+            for source, sinks in through.items():
                 for sink, delay in sinks:
-                    self.into.setdefault((unit, sink), []).append((source, delay))
-        self.drivers = drivers
-        self.readers = readers
-        self.arrivals = {}
-        self.needs = {}
+                    self.steps["arrival"].setdefault((unit, sink), []).append((source, delay))
+                    self.steps["need"].setdefault((unit, source), []).append((sink, delay))
+        self.ends = {"arrival": drivers, "need": readers}
+        self.known = {}
 
-    def arrival(self, unit, output):
-        key = (unit, output)
-        if key in self.arrivals:
-            return self.arrivals[key]
-        self.arrivals[key] = (0.0, 1)
-        own = self.ports[unit].get(output, (None, None, None))[2] or 0.0
-        best = (own, 1)
-        for source, delay in self.into.get(key, []):
-            time, count = self.input_arrival(unit, source)
-            if time + delay + self.room > best[0]:
-                best = (time + delay + self.room, count + 1)
-        self.arrivals[key] = best
-        return best
-
-    def input_arrival(self, unit, port):
-        best = (0.0, 0)
-        for driver in self.drivers.get((unit, port), []):
-            if driver == "block":
-                candidate = (BLOCK_BUDGET, 0)
-            elif driver == "top":
-                candidate = (TOP_BUDGET, 0)
-            elif driver == "constant":
-                candidate = (0.0, 0)
-            else:
-                candidate = self.arrival(*driver)
-            best = max(best, candidate)
-        return best
-
-    def need(self, unit, port):
-        key = (unit, port)
-        if key in self.needs:
-            return self.needs[key]
-        self.needs[key] = (0.0, 1)
-        own = self.ports[unit].get(port, (None, None, None))[2] or 0.0
-        best = (own, 1)
-        for sink, delay in self.through.get(unit, {}).get(port, []):
-            time, count = self.output_need(unit, sink)
-            if time + delay + self.room > best[0]:
-                best = (time + delay + self.room, count + 1)
-        self.needs[key] = best
-        return best
-
-    def output_need(self, unit, port):
-        best = (0.0, 0)
-        for reader in self.readers.get((unit, port), []):
-            candidate = (BLOCK_BUDGET, 0) if reader == "block" else self.need(*reader)
-            best = max(best, candidate)
-        return best
+    def time(self, kind, unit, port):
+        key = (kind, unit, port)
+        if key not in self.known:
+            self.known[key] = (0.0, 1)
+            best = (self.timing[unit][0].get(port, 0.0), 1)
+            for other, delay in self.steps[kind].get((unit, port), []):
+                time, count = max([(0.0, 0)] + [self.time(kind, *end) if isinstance(end, tuple)
+                                                 else (OUTSIDE.get(end, 0.0), 0)
+                                                 for end in self.ends[kind].get((unit, other), [])])
+                if time + delay + self.room > best[0]:
+                    best = (time + delay + self.room, count + 1)
+            self.known[key] = best
+        return self.known[key]
 
 
 def share_of(arrival, need, before, after):
-    """The driver's share of a crossing in percent, 50 where it need not move,
-    or None where the crossing misses the period."""
+    """The driver's share of a crossing in percent, or None where it misses the period.
+
+    Half where both sides fit in it, else the share that leaves both the same
+    margin, in steps of 5% where they fit. A crossing on a path through a unit
+    is split at the middle of the window between its latest arrival and the
+    latest time that still leaves the rest of the path its delay, so every
+    unit on the path keeps its delay between its port delays."""
     if arrival + need > PERIOD:
         return None
-    if before == after == 1:
-        return split(arrival, need, 1, 1)
-    return round(200 * (arrival + PERIOD - need) / 2 / PERIOD) / 2
+    if before > 1 or after > 1:
+        return round(200 * (arrival + PERIOD - need) / 2 / PERIOD) / 2
+    if arrival <= PERIOD / 2 and need <= PERIOD / 2:
+        return 50
+    middle = 100 * (arrival + (PERIOD - arrival - need) / 2) / PERIOD
+    for share in sorted(range(5, 100, 5), key=lambda share: abs(share - middle)):
+        if arrival <= share * PERIOD / 100 and need <= (100 - share) * PERIOD / 100:
+            return share
+    return round(middle)
 
 
 def merge(paths):
-    """Splits that fit the crossings of every build, as rows of the budget table.
-
-    A crossing on a path through a unit is split at the middle of the window
-    between its latest arrival and the latest time that still leaves the rest
-    of the path its delay. For a path through a unit from one crossing to the
-    next, both windows move by at least the unit's delay, so their middles do
-    too, and every unit on the path keeps its delay between its port delays."""
+    """Splits that fit the crossings of every build, as rows of the budget table."""
     groups = {}
     for path in paths:
         for line in Path(path).read_text().splitlines()[1:]:
-            driver, driver_port, receiver, receiver_port, arrival, need, before, after = line.split("\t")
-            key = (driver, driver_port, receiver, receiver_port)
-            old = groups.get(key, (0.0, 0.0, 1, 1))
-            groups[key] = (max(old[0], float(arrival)), max(old[1], float(need)),
-                           max(old[2], int(before)), max(old[3], int(after)))
+            *key, arrival, need, before, after = line.split("\t")
+            old = groups.get(tuple(key), (0.0, 0.0, 1, 1))
+            groups[tuple(key)] = (max(old[0], float(arrival)), max(old[1], float(need)),
+                                  max(old[2], int(before)), max(old[3], int(after)))
     for key, (arrival, need, before, after) in sorted(groups.items()):
-        through = before > 1 or after > 1
         share = share_of(arrival, need, before, after)
-        if share == 50 and not through:
+        if share == 50 and before == after == 1:
             continue
-        if through:
-            reason = "through"
-        else:
-            reason = "receiver" if share is not None and share < 50 else "driver"
+        reason = "through" if before > 1 or after > 1 else "receiver" if share is not None and share < 50 else "driver"
         share = "misses" if share is None else share
         print(f"  {{{key[0]:<13} {key[1]:<22} {key[2]:<13} {key[3]:<22} {share:>4} {reason}}}")
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("nets", nargs="?", help="unit_nets.tsv of the build")
     parser.add_argument("timing", nargs="?", help="folder of the units' port timing")
-    parser.add_argument("--all", action="store_true", help="list the crossings that fit half and half too")
-    parser.add_argument("--tsv", help="file for the crossings by interface")
+    parser.add_argument("--tsv", type=Path, help="file for the crossings by interface")
     parser.add_argument("--merge", nargs="+", metavar="TSV", help="print the splits that fit these builds")
     args = parser.parse_args()
     if args.merge:
-        merge(args.merge)
-        return
+        return merge(args.merge)
     if not (args.nets and args.timing):
         parser.error("the nets of a build and the folder of its port timing are needed")
 
-    drivers = {}
-    readers = {}
-    crossings = []
-    units = set()
+    # Ends of every net; a unit port is a pair of unit and port
+    drivers, readers, crossings = {}, {}, []
     for line in Path(args.nets).read_text().splitlines()[1:]:
-        net, net_drivers, net_readers = (line.split("\t") + ["", ""])[:3]
-        sources = [tuple(d.split("/", 1)) if "/" in d else d for d in net_drivers.split()]
-        sinks = [tuple(r.split("/", 1)) if "/" in r else r for r in net_readers.split()]
-        for sink in sinks:
-            if isinstance(sink, tuple):
-                drivers.setdefault(sink, []).extend(sources)
-                units.add(sink[0])
-        for source in sources:
-            if isinstance(source, tuple):
-                readers.setdefault(source, []).extend(sinks)
-                units.add(source[0])
-        for source in sources:
-            for sink in sinks:
-                if isinstance(source, tuple) and isinstance(sink, tuple):
-                    crossings.append((source, sink))
-    ports = {unit: read_ports(args.timing, unit) for unit in units}
-    through = {unit: read_through(args.timing, unit) for unit in units}
+        ends = [[tuple(end.split("/", 1)) if "/" in end else end for end in column.split()]
+                for column in (line.split("\t") + ["", ""])[1:3]]
+        for sink in ends[1]:
+            drivers.setdefault(sink, []).extend(ends[0])
+        for source in ends[0]:
+            readers.setdefault(source, []).extend(ends[1])
+            crossings += [(source, sink) for sink in ends[1] if isinstance(source, tuple) and isinstance(sink, tuple)]
+    units = {end[0] for end in list(drivers) + list(readers) if isinstance(end, tuple)}
+    timing = {unit: read_timing(args.timing, unit) for unit in sorted(units)}
+
     # The most room for hold repair on paths through units that every
     # crossing of the build still allows
     for room in (THROUGH_ROOM, THROUGH_ROOM / 2, 0.0):
-        paths = Paths(ports, through, drivers, readers, room)
-        if all(paths.arrival(*source)[0] + paths.need(*sink)[0] <= PERIOD for source, sink in crossings):
+        paths = Paths(timing, drivers, readers, room)
+        if all(paths.time("arrival", *source)[0] + paths.time("need", *sink)[0] <= PERIOD
+               for source, sink in crossings):
             break
     print(f"room kept on each path through a unit: {room:.0f} ps")
 
+    # Crossings by interface. A port that any path through its unit reaches
+    # is split in the middle of its window too, even where that path is not
+    # the worst.
     groups = {}
     for source, sink in crossings:
-        arrival, before = paths.arrival(*source)
-        need, after = paths.need(*sink)
-        # A port that any path through its unit reaches is split in the
-        # middle of its window too, even where that path is not the worst
-        if (source[0], source[1]) in paths.into:
+        arrival, before = paths.time("arrival", *source)
+        need, after = paths.time("need", *sink)
+        if source in paths.steps["arrival"]:
             before = max(before, 2)
-        if sink[1] in through.get(sink[0], {}):
+        if sink in paths.steps["need"]:
             after = max(after, 2)
-        key = (source[0], base(source[1]), sink[0], base(sink[1]))
-        group = groups.setdefault(key, {"bits": 0, "arrival": 0.0, "need": 0.0, "sum": 0.0,
-                                        "before": 1, "after": 1})
+        group = groups.setdefault((source[0], base(source[1]), sink[0], base(sink[1])),
+                                  {"bits": 0, "arrival": 0.0, "need": 0.0, "sum": 0.0, "before": 1, "after": 1})
         group["bits"] += 1
         group["arrival"] = max(group["arrival"], arrival)
         group["need"] = max(group["need"], need)
         if arrival + need >= group["sum"]:
-            group["sum"] = arrival + need
-            group["before"], group["after"] = before, after
+            group.update(sum=arrival + need, before=before, after=after)
 
     print(f"{'driver':<36} {'receiver':<36} {'bits':>5} {'out ps':>7} {'in ps':>7} {'sum ps':>7} "
           f"{'units':>5}  split")
     uneven = 0
-    for key in sorted(groups):
-        group = groups[key]
+    for key, group in sorted(groups.items()):
         share = share_of(group["arrival"], group["need"], group["before"], group["after"])
         uneven += share != 50
-        if share == 50 and not args.all:
-            continue
-        verdict = "misses" if share is None else f"{share}/{100 - share}"
-        print(f"{key[0] + '/' + key[1]:<36} {key[2] + '/' + key[3]:<36} {group['bits']:>5} "
-              f"{group['arrival']:>7.0f} {group['need']:>7.0f} {group['sum']:>7.0f} "
-              f"{group['before'] + group['after']:>5}  {verdict}")
+        if share != 50:
+            verdict = "misses" if share is None else f"{share}/{100 - share}"
+            print(f"{key[0] + '/' + key[1]:<36} {key[2] + '/' + key[3]:<36} {group['bits']:>5} "
+                  f"{group['arrival']:>7.0f} {group['need']:>7.0f} {group['sum']:>7.0f} "
+                  f"{group['before'] + group['after']:>5}  {verdict}")
     print(f"{len(groups)} interfaces, {uneven} do not fit half and half")
     print("out: latest arrival at the driver's port from a register, through any units on the way;")
     print("in: latest need behind the receiver's port to a register; units: units that the worst path crosses")
 
     if args.tsv:
-        rows = ["driver\tdriver_port\treceiver\treceiver_port\tarrival\tneed\tbefore\tafter"]
-        for key, group in sorted(groups.items()):
-            rows.append("\t".join(key) + f"\t{group['arrival']:.1f}\t{group['need']:.1f}"
-                        f"\t{group['before']}\t{group['after']}")
-        Path(args.tsv).write_text("\n".join(rows) + "\n")
+        args.tsv.write_text("driver\tdriver_port\treceiver\treceiver_port\tarrival\tneed\tbefore\tafter\n" + "".join(
+            "\t".join(key) + f"\t{group['arrival']:.1f}\t{group['need']:.1f}\t{group['before']}\t{group['after']}\n"
+            for key, group in sorted(groups.items())))
 
-    # Paths through a unit
-    if args.tsv:
-        rows = ["unit\tfrom\tto\tdelay"]
-        for unit, sources in sorted(through.items()):
-            pairs = {}
-            for source, sinks in sources.items():
-                for sink, delay in sinks:
-                    key = (base(source), base(sink))
-                    pairs[key] = max(pairs.get(key, 0.0), delay)
-            rows.extend(f"{unit}\t{a}\t{b}\t{d:.1f}" for (a, b), d in sorted(pairs.items()))
-        Path(args.tsv).with_name("through.tsv").write_text("\n".join(rows) + "\n")
-    print()
-    print(f"{'unit':<14} {'from':<26} {'to':<26} {'through ps':>10}")
+    # The worst path through each unit from one bus to another
     worst = {}
-    for unit, sources in through.items():
-        for source, sinks in sources.items():
+    for unit, (_, through) in timing.items():
+        for source, sinks in through.items():
             for sink, delay in sinks:
-                key = (unit, base(source), base(sink))
-                worst[key] = max(worst.get(key, 0.0), delay)
-    for key in sorted(worst, key=lambda k: -worst[k]):
-        print(f"{key[0]:<14} {key[1]:<26} {key[2]:<26} {worst[key]:>10.0f}")
-
+                worst[unit, base(source), base(sink)] = max(worst.get((unit, base(source), base(sink)), 0.0), delay)
+    if args.tsv:
+        args.tsv.with_name("through.tsv").write_text("unit\tfrom\tto\tdelay\n" + "".join(
+            f"{unit}\t{source}\t{sink}\t{delay:.1f}\n" for (unit, source, sink), delay in sorted(worst.items())))
 
 if __name__ == "__main__":
     main()
