@@ -27,18 +27,19 @@ for each member of its modport, named after the interface port and the member
 border. Synthesis still builds each unit where it stands, with the timing of
 the whole build, so the two builds give different netlists of the same unit.
 
-After synthesis, ``syn/netlist_units.py`` reads the written netlist and counts
-the cells of every module. The target fails if a module other than the top
-and the units holds a cell, if a unit is missing or placed more than once, or
-if a cell belongs to no library. The script writes each unit module alone to
-``build/synth/<build>/units/<unit>.v``, which is the netlist that the layout
-of that unit reads (its design name is the module name, the same in both
-builds), and the top module alone beside them. It also writes
-``unit_ports.tsv``, which tells for every unit port whether it reaches a port
-of the block, another unit or the top's own logic, and ``unit_nets.tsv``,
-which gives the driver and readers of every net between units. The target
-prints the cells, registers, macros and clock gates of every unit. ``make
-synth`` ends by comparing the unit modules of the two builds.
+After synthesis the netlist is also written as JSON, and
+``syn/netlist_units.py`` takes the modules, the port directions of every cell
+and the nets of the top from it. The target fails if a module other than the
+top and the units holds a cell, if a unit is missing, placed more than once
+or holds another module, or if a cell belongs to no library. The script
+writes each unit module alone to ``build/synth/<build>/units/<unit>.v``,
+which is the netlist that the layout of that unit reads (its design name is
+the module name, the same in both builds), and the top module alone beside
+them. It also writes ``unit_nets.tsv``, which gives the drivers and readers
+of every net that reaches a unit. Each unit netlist is then timed alone,
+which also counts its cells, registers, macros and clock gates, and the
+target prints these in ``units.txt`` with the totals of the whole build.
+``make synth`` ends by comparing the unit modules of the two builds.
 
 Constraints
 -----------
@@ -794,6 +795,130 @@ within the run-to-run movement of these figures.
 
 These figures take ideal clocks and no wires between the units. The layout
 of each unit is what signs its budgets off.
+
+Units at reduced size
+---------------------
+
+A unit whose layout misses twice at full size is laid out at a reduced size.
+We synthesize it alone, as the top, and override some of its own parameters
+at synthesis, so the package and the RTL stay as they are.
+``REDUCED_PARAMS_<unit>`` in the Makefile holds the overrides, which come on
+top of the parameters that the build gives the unit. The run reads the layout
+constraints with the unit as the design, so the ports get the budgets that
+the unit's layout uses at full size (40% of the period at a port of the
+block, the table of splits between units, 20% on ``rst_n`` and
+``port_en``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - What it does
+     - Output
+   * - ``synth_reduced_<build>_<unit>``
+     - synthesizes the unit alone at the reduced size, times it alone and
+       counts its cells, and writes its reference for the equivalence check
+       with the same parameters
+     - ``build/synth/<build>/reduced/<unit>/<unit>.v``, ``units.txt`` and
+       ``reference/``
+   * - ``layout_reduced_<build>_<unit>``
+     - lays out that netlist with the layout configuration of every unit
+     - ``build/pnr/<build>/<unit>_reduced``
+   * - ``equiv_reduced_<build>_<unit>``
+     - proves that netlist, or the one named by ``REDUCED_NETLIST``, equal to
+       the reference
+     - ``build/equiv/<build>/<unit>_reduced``
+
+For example, the routed reorder buffer at reduced size is checked with
+``make equiv_reduced_requester_atl_rob
+REDUCED_NETLIST=build/pnr/requester/atl_rob_reduced/atl_rob.v``, and another
+size is tried with ``make synth_reduced_requester_atl_rob
+REDUCED_PARAMS_atl_rob='NUM_SLOTS=128'``.
+
+The reorder buffer is the likely first user, with 50 register-file macros at
+full size. Its macros follow ``NUM_SLOTS`` and ``NUM_TAGS``, because every
+RAM of more than 4,096 bits is tiled from macros (see Memories and clock
+gates) and everything smaller stays in flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words x bits
+     - Full size
+     - ``NUM_SLOTS=128``
+     - ``NUM_TAGS=128 NUM_SLOTS=128``
+   * - read data (``u_data``)
+     - ``NUM_SLOTS`` x 512
+     - 32
+     - 8
+     - 8
+   * - slot of each beat (``u_slot``)
+     - ``NUM_TAGS`` x 4 slot numbers
+     - 4
+     - 4
+     - flops (128 x 28)
+   * - next token of each list, read and write (``u_next``, two)
+     - 9/8 ``NUM_TAGS`` x token
+     - 10
+     - 10
+     - flops (144 x 8)
+   * - free slots (``u_free``)
+     - ``NUM_SLOTS`` x slot number
+     - 4
+     - flops (128 x 7)
+     - flops
+   * - total macros
+     -
+     - 50
+     - 22
+     - 8
+
+The Makefile sets ``NUM_TAGS=128 NUM_SLOTS=128``. ``ID_W`` and ``DATA_W``
+are left alone. Most of the buffer's flops are the lists and state of its
+256 IDs, which ``ID_W`` sets, and the data path width is that of the AXI
+port. Note that ``NUM_TAGS`` is also a parameter of the interfaces, and an
+interface port of the top keeps the widths of the interface's defaults.
+With ``NUM_TAGS=128`` the buffer's tag and token ports therefore stay as
+wide as at full size, and the buffer reads only their low bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``atl_rob`` of the requester build
+     - Cells
+     - Registers
+     - Macros
+     - Clock gates
+     - Area (um²)
+   * - full size (``make synth``)
+     - 169,576
+     - 31,940
+     - 50
+     - 50
+     - 37,364
+   * - ``NUM_SLOTS=128``
+     - 175,166
+     - 32,800
+     - 22
+     - 50
+     - 30,198
+   * - ``NUM_TAGS=128 NUM_SLOTS=128``
+     - 133,510
+     - 26,931
+     - 8
+     - 32
+     - 20,826
+
+At ``NUM_TAGS=128 NUM_SLOTS=128`` synthesis meets the clock with 28 ps to
+spare by its layout estimate, and the unit meets its budgets when timed
+alone. At ``NUM_SLOTS=128`` the cell count rises, because the free-slot
+queue moves into flops, and only the area falls. Synthesis meets the clock
+there by 10 ps by its estimate, but ``report_checks`` and the unit timed
+alone show a path of -1,322 ps from ``rdata.beat`` to the write mask of the
+slot RAM macro (``u_slot``), where the full-size unit meets its budgets. We
+have not looked into that path, so this size should not be laid out before
+it is understood. Neither reduced size has been laid out or checked for equivalence yet.
 
 Layout
 ------
