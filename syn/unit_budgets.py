@@ -186,5 +186,6 @@ def main():
         args.tsv.with_name("through.tsv").write_text("unit\tfrom\tto\tdelay\n" + "".join(
             f"{unit}\t{source}\t{sink}\t{delay:.1f}\n" for (unit, source, sink), delay in sorted(worst.items())))
 
+
 if __name__ == "__main__":
     main()
