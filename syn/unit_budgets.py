@@ -176,16 +176,6 @@ def main():
             "\t".join(key) + f"\t{group['arrival']:.1f}\t{group['need']:.1f}\t{group['before']}\t{group['after']}\n"
             for key, group in sorted(groups.items())))
 
-    # The worst path through each unit from one bus to another
-    worst = {}
-    for unit, (_, through) in timing.items():
-        for source, sinks in through.items():
-            for sink, delay in sinks:
-                worst[unit, base(source), base(sink)] = max(worst.get((unit, base(source), base(sink)), 0.0), delay)
-    if args.tsv:
-        args.tsv.with_name("through.tsv").write_text("unit\tfrom\tto\tdelay\n" + "".join(
-            f"{unit}\t{source}\t{sink}\t{delay:.1f}\n" for (unit, source, sink), delay in sorted(worst.items())))
-
 
 if __name__ == "__main__":
     main()

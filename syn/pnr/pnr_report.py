@@ -23,13 +23,6 @@ def read_text(path):
     return path.read_text()
 
 
-def worst_slack(path):
-    slacks = [float(match.group(3)) for line in read_text(path).splitlines() if (match := SLACK_ROW.match(line.strip()))]
-    if not slacks:
-        raise ReportError(f"no timed end in {path}")
-    return min(slacks)
-
-
 def metric(path, key):
     try:
         value = json.loads(read_text(path))[key]
@@ -41,29 +34,27 @@ def metric(path, key):
 
 
 def constraints(path):
-    """The period of clk, the clock ports, and the delay of each (port, input or output, min or max)
-    as the timer writes its constraints back out."""
+    """The period of clk, the clock ports, and the delay of each (port, input or
+    output, min or max), as the timer writes its constraints back out."""
     period, clock_ports, delays = None, set(), {}
     for line in read_text(path).splitlines():
-        words = line.split()
+        words = line.split() or [""]
         names = [name for match in PORT_LIST.finditer(line) for name in (match.group(1) or match.group(2)).split()]
-        if words[:1] == ["create_clock"]:
+        if words[0] == "create_clock":
             clock_ports.update(names)
             if "-name" in words and words[words.index("-name") + 1] == "clk":
                 period = float(words[words.index("-period") + 1])
-        elif words[:1] and words[0] in DELAY_KINDS:
+        elif words[0] in DELAY_KINDS:
             try:
-                value = float(words[1])
+                value = float(words[1]) if names else None
             except (IndexError, ValueError):
-                raise ReportError(f"cannot read delay line {line!r} of {path}") from None
-            if not names:
-                raise ReportError(f"no port in delay line {line!r} of {path}")
+                value = None
+            if value is None:
+                raise ReportError(f"cannot read delay line {line!r} of {path}")
             for bound in [bound for bound in ("min", "max") if f"-{bound}" in words] or ["min", "max"]:
                 delays.update({(name, DELAY_KINDS[words[0]], bound): value for name in names})
-    if not delays:
-        raise ReportError(f"no port delays in {path}")
-    if period is None:
-        raise ReportError(f"no period of clk in {path}")
+    if not delays or period is None:
+        raise ReportError(f"no {'port delays' if period else 'period of clk'} in {path}")
     return period, clock_ports, delays
 
 
@@ -77,9 +68,16 @@ def figures(folder, unit):
     """The sign-off figures of one unit's layout, and what fails in them."""
     reports = folder / "reports" / "asap7" / unit / "base"
     logs = folder / "logs" / "asap7" / unit / "base"
-    values = {f"{check}_{corner}": worst_slack(reports / f"atl_{check}_{corner}.rpt")
-              for corner in CORNERS for check in ("setup", "hold")}
-    failures = [f"negative {key.replace('_', ' slack at ')}" for key, slack in values.items() if slack < 0]
+    values = {}
+    for corner in CORNERS:
+        for check in ("setup", "hold"):
+            path = reports / f"atl_{check}_{corner}.rpt"
+            slacks = [float(match.group(3)) for line in read_text(path).splitlines()
+                      if (match := SLACK_ROW.match(line.strip()))]
+            if not slacks:
+                raise ReportError(f"no timed end in {path}")
+            values[f"{check} {corner}"] = min(slacks)
+    failures = [f"negative {key.replace(' ', ' slack at ')}" for key, slack in values.items() if slack < 0]
 
     # Every port but the clock has a min and a max delay
     _, clock_ports, delays = constraints(reports / "atl_port_delays.sdc")
@@ -103,10 +101,9 @@ def figures(folder, unit):
     values["unrouted"] = int(match.group(1))
     values["drc"] = metric(logs / "5_2_route.json", "detailedroute__route__drc_errors")
     failures += [text for key, text in (("drc", "router DRC violations"), ("unrouted", "unrouted nets")) if values[key]]
-    for key, name in (("cells", "stdcell"), ("macros", "macros")):
-        values[key] = metric(logs / "6_report.json", f"finish__design__instance__count__{name}")
-    values["core_area"] = metric(logs / "6_report.json", "finish__design__core__area")
-    values["utilisation"] = 100 * metric(logs / "6_report.json", "finish__design__instance__utilization")
+    for key, name in (("cells", "instance__count__stdcell"), ("macros", "instance__count__macros"),
+                      ("core", "core__area"), ("utilisation", "instance__utilization")):
+        values[key] = metric(logs / "6_report.json", f"finish__design__{name}")
     return values, failures
 
 
@@ -118,8 +115,7 @@ def crossing_misses(nets_path, folders):
         raise ReportError(f"no net list in {nets_path}")
     sides, checked, misses = {}, 0, []
     for line in lines[1:]:
-        columns = line.split("\t")
-        if len(columns) != 3:
+        if len(columns := line.split("\t")) != 3:
             raise ReportError(f"cannot read net line {line!r} in {nets_path}")
         _, driver, readers = columns
         if "/" not in driver or " " in driver.strip():
@@ -131,8 +127,8 @@ def crossing_misses(nets_path, folders):
                 if unit not in folders:
                     raise ReportError(f"no layout of {unit} for the crossing {driver} to {reader}")
                 if unit not in sides:
-                    # The timer's delays from the sign-off hook, or where a layout
-                    # ended before it, as the flow wrote them after reading the constraints
+                    # The timer's delays from the sign-off hook, or where a layout ended
+                    # before it, as the flow wrote them after reading the constraints
                     folder = layout_folder(folders[unit])[0]
                     path = folder / "reports" / "asap7" / unit / "base" / "atl_port_delays.sdc"
                     if not path.is_file():
@@ -142,7 +138,7 @@ def crossing_misses(nets_path, folders):
                     raise ReportError(f"no max {kind} delay on {end}")
                 delays.append(sides[unit][2][(port, kind, "max")])
             checked += 1
-            if sum(delays) < sides[driver.split("/")[0]][0]:
+            if sum(delays) < sides[unit][0]:
                 misses.append(f"{driver} to {reader}: {delays[0]:.0f} + {delays[1]:.0f} ps")
     if not checked:
         raise ReportError(f"no crossing between units in {nets_path}")
@@ -150,9 +146,9 @@ def crossing_misses(nets_path, folders):
 
 
 def table(rows, nets):
-    header = ["unit", "build", "cells", "macros", "core um2", "util %",
-              "setup WC", "hold WC", "setup BC", "hold BC", "DRC", "unrouted", "result"]
-    lines, failed, folders = [], 0, {}
+    lines = [["unit", "build", "cells", "macros", "core um2", "util %", "setup WC", "hold WC", "setup BC", "hold BC",
+              "DRC", "unrouted", "result"]]
+    failed, folders = 0, {}
     for row in rows:
         if row.count(":") < 2:
             print(f"FAIL: cannot read row {row!r}")
@@ -163,6 +159,12 @@ def table(rows, nets):
         name = f"{build} (shared)" if shared else build
         try:
             values, failures = figures(folder, unit)
+            lines.append([unit, name, str(values["cells"]), str(values["macros"]), f"{values['core']:.0f}",
+                          f"{100 * values['utilisation']:.1f}"]
+                         + [f"{values[f'{check} {corner}']:.1f}" for corner in CORNERS for check in ("setup", "hold")]
+                         + [str(values["drc"]), str(values["unrouted"]),
+                            "FAIL: " + "; ".join(failures) if failures else "pass"])
+            failed += bool(failures)
         except ReportError as error:
             # The first error of a layout that ended before its reports
             log = folder / "flow.log"
@@ -170,36 +172,28 @@ def table(rows, nets):
                      if line.startswith("Error") or "[ERROR" in line]
             lines.append([unit, name] + ["-"] * 10 + [f"FAIL: {'layout ended early: ' + early[0] if early else error}"])
             failed += 1
-            continue
-        lines.append([unit, name, str(values["cells"]), str(values["macros"]), f"{values['core_area']:.0f}",
-                      f"{values['utilisation']:.1f}"]
-                     + [f"{values[f'{check}_{corner}']:.1f}" for corner in CORNERS for check in ("setup", "hold")]
-                     + [str(values["drc"]), str(values["unrouted"]),
-                        "FAIL: " + "; ".join(failures) if failures else "pass"])
-        failed += bool(failures)
 
-    budgets, budget_failed = [], False
+    widths = [max(len(line[column]) for line in lines) for column in range(len(lines[0]) - 1)]
+    print("Slacks in ps, worst end of each corner, from the routed and extracted layout")
+    for line in lines:
+        print("  ".join(f"{cell:<{width}}" for cell, width in zip(line, widths)) + "  " + line[-1])
+    print(f"{len(lines) - 1 - failed} of {len(lines) - 1} unit layouts pass")
+
     for build, path in nets:
         try:
             checked, misses = crossing_misses(Path(path), folders.get(build, {}))
         except ReportError as error:
-            budgets.append(f"{build}: FAIL: crossings not checked: {error}")
-            budget_failed = True
+            print(f"{build}: FAIL: crossings not checked: {error}")
+            failed += 1
             continue
-        budgets.append(f"{build}: {checked - len(misses)} of {checked} crossings between units "
-                       "have output and input delays adding up to the period")
-        budgets += [f"  FAIL: {miss}" for miss in misses[:20]]
-        budgets += [f"  and {len(misses) - 20} more"] if len(misses) > 20 else []
-        budget_failed |= bool(misses)
-
-    widths = [max(len(line[column]) for line in [header] + lines) for column in range(len(header) - 1)]
-    print("Slacks in ps, worst end of each corner, from the routed and extracted layout")
-    for line in [header] + lines:
-        print("  ".join(f"{cell:<{width}}" for cell, width in zip(line, widths)) + "  " + line[-1])
-    print(f"{len(lines) - failed} of {len(lines)} unit layouts pass")
-    if budgets:
-        print("\n".join(budgets))
-    return 1 if failed or budget_failed else 0
+        print(f"{build}: {checked - len(misses)} of {checked} crossings between units "
+              "have output and input delays adding up to the period")
+        for miss in misses[:20]:
+            print(f"  FAIL: {miss}")
+        if len(misses) > 20:
+            print(f"  and {len(misses) - 20} more")
+        failed += bool(misses)
+    return 1 if failed else 0
 
 
 def main():
