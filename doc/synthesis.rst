@@ -918,7 +918,14 @@ there by 10 ps by its estimate, but ``report_checks`` and the unit timed
 alone show a path of -1,322 ps from ``rdata.beat`` to the write mask of the
 slot RAM macro (``u_slot``), where the full-size unit meets its budgets. We
 have not looked into that path, so this size should not be laid out before
-it is understood. Neither reduced size has been laid out or checked for equivalence yet.
+it is understood.
+
+Neither size has been laid out. The equivalence check of the smaller one
+(``make equiv_reduced_requester_atl_rob`` with ``EQUIV_THREADS=2`` and
+``EQUIV_BUDGET_S=2400``) ended like the full-size check of the reorder
+buffer (see Equivalence and netlist simulation), without an answer (exit 2)
+after 1,945 s and 4.2 GB, having found no relation between the registers of
+the two sides and no difference.
 
 Layout
 ------
