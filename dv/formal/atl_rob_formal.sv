@@ -32,7 +32,6 @@ module atl_rob_formal #(
     input logic [NUM_CPL-1:0]                  cpl_valid,
     input logic [NUM_CPL-1:0][TOKEN_W-1:0]     cpl_token,
     input logic [NUM_CPL-1:0][        3:0]     cpl_code,
-    input logic [NUM_CPL-1:0]                  cpl_prio,
     // AXI
     input logic                                rready,
     input logic                                bready
@@ -43,6 +42,9 @@ module atl_rob_formal #(
   localparam int unsigned SEQ_W = $clog2(NUM_TOKENS) + 1;
   localparam int unsigned CPL_LOCAL = 4;
   localparam int unsigned GAP_W = 4;
+
+  // Abort lanes and TX abort return with priority, the matcher and ingress without
+  localparam logic [NUM_CPL-1:0] CPL_PRIORITY = 5'b01110;
 
   // Unit under proof
   atl_rob_alloc_if #(
@@ -130,7 +132,7 @@ module atl_rob_formal #(
     assign cpl[i].valid = cpl_valid[i];
     assign cpl[i].token = cpl_token[i];
     assign cpl[i].code = err_code_e'(cpl_code[i]);
-    assign cpl[i].priority_return = cpl_prio[i];
+    assign cpl[i].priority_return = CPL_PRIORITY[i];
   end
 
   assign axi.rready = rready;

@@ -57,6 +57,7 @@ module atl_rob_chk #(
     input logic [NUM_CPL-1:0]              cpl_in_valid,
     input logic [NUM_CPL-1:0][TOKEN_W-1:0] cpl_in_token,
     input logic [NUM_CPL-1:0][        3:0] cpl_in_code,
+    input logic [NUM_CPL-1:0]              cpl_in_prio,
     input logic                            beat_in_valid,
     input logic [  TAG_W-1:0]              beat_in_tag,
     input logic [  LEN_W-1:0]              beat_in_index,
@@ -438,8 +439,8 @@ module atl_rob_chk #(
   a_beat_rule :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en) beat_in_valid |-> beat_ok);
 
-  // Each completion source sends only the tokens and codes it can produce. The
-  // buffer keeps no more of them than that.
+  // Each completion source sends only the tokens, codes and priority it can
+  // produce. The buffer keeps no more of them than that.
   for (genvar i = 0; i < CPL_LOCAL; i++) begin : g_link_source
     a_link_token :
     assert property (@(posedge clk) disable iff (!rst_n || !port_en)
@@ -449,6 +450,14 @@ module atl_rob_chk #(
   a_abort_code :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       cpl_in_valid[CPL_LOCAL-1] |-> cpl_in_code[CPL_LOCAL-1] == 4'(atl_pkg::ERR_NOT_SENT));
+
+  // Aborts from the two lanes and the TX stage ask for a priority return, the
+  // matcher and ingress never do
+  localparam logic [NUM_CPL-1:0] PRIORITY_SOURCES = 5'b01110;
+
+  a_priority_source :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      (cpl_in_valid & (cpl_in_prio ^ PRIORITY_SOURCES)) == '0);
 
   a_local_source :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
@@ -626,6 +635,8 @@ bind atl_rob atl_rob_chk #(
     .cpl_in_valid  (cpl_in_valid),
     .cpl_in_token  (cpl_in_token),
     .cpl_in_code   ({cpl_in_code[4], cpl_in_code[3], cpl_in_code[2], cpl_in_code[1], cpl_in_code[0]}),
+    .cpl_in_prio   ({cpl_local.priority_return, cpl_tx_abort.priority_return, cpl_lane1.priority_return,
+                     cpl_lane0.priority_return, cpl_match.priority_return}),
     .beat_in_valid (rdata.valid),
     .beat_in_tag   (rdata.tag),
     .beat_in_index (rdata.beat),

@@ -48,12 +48,26 @@ module atl_rob #(
   localparam int unsigned FREE_CNT_W = $clog2(NUM_SLOTS + 3);
   localparam int unsigned LOCAL_CODE_W = 3;
 
+  // The abort lanes and the TX abort lane return their tokens with priority, the
+  // matcher and ingress never do
+  localparam logic [NUM_CPL-1:0] CPL_PRIORITY = (NUM_CPL'(1) << CPL_LANE0) |
+      (NUM_CPL'(1) << CPL_LANE1) | (NUM_CPL'(1) << CPL_TX_ABORT);
+
   typedef struct packed {
     logic [ID_W-1:0]           id;
     logic                      write;
     logic                      reserve;
     logic [atl_pkg::LEN_W-1:0] len;
   } token_attr_t;
+
+  if ((1 << TAG_W) != NUM_TAGS || NUM_LOCAL < 1) begin : g_param_check
+    $error("atl_rob needs NUM_TAGS a power of two and 8 or more");
+  end
+
+  // A single local token has index 0 whatever its low token bit says
+  function automatic logic [LOCAL_W-1:0] local_entry(input logic [LOCAL_W-1:0] index);
+    local_entry = (NUM_LOCAL > 1) ? index : '0;
+  endfunction
 
   // Append stage
   logic app_valid_q;
@@ -68,13 +82,10 @@ module atl_rob #(
   logic [NUM_CPL-1:0] cpl_in_valid;
   logic [NUM_CPL-1:0][TOKEN_W-1:0] cpl_in_token;
   atl_pkg::err_code_e cpl_in_code[NUM_CPL];
-  logic [NUM_CPL-1:0] cpl_in_prio;
   logic [NUM_CPL-1:0] cpl_early_valid_q;
-  logic [NUM_CPL-1:0] cpl_early_prio_q;
   logic [NUM_CPL-1:0] cpl_valid_q;
   logic [NUM_CPL-1:0][TOKEN_W-1:0] cpl_token_q;
   atl_pkg::err_code_e cpl_code_q[NUM_CPL];
-  logic [NUM_CPL-1:0] cpl_prio_q;
   logic [NUM_CPL-1:0] cpl_write;
   logic [NUM_CPL-1:0][ID_W-1:0] cpl_id;
   logic [NUM_CPL-1:0] cpl_head;
@@ -96,13 +107,21 @@ module atl_rob #(
   logic [NUM_TOKENS-1:0] done_clr;
   logic [NUM_TOKENS-1:0] head_set;
   logic [NUM_TOKENS-1:0] head_clr;
-  logic [ID_W-1:0] id_q[NUM_TOKENS];
-  logic [NUM_TOKENS-1:0] write_q;
-  logic [NUM_TOKENS-1:0] reserve_q;
-  logic [atl_pkg::LEN_W-1:0] len_q[NUM_TOKENS];
+  logic [NUM_TOKENS-1:0][atl_pkg::ERR_W-1:0] code_q;
+  logic [NUM_TAGS-1:0] prio_q;
   logic [BEAT_CNT_W-1:0] local_len_q[NUM_LOCAL];
-  atl_pkg::err_code_e code_q[NUM_TOKENS];
-  logic [NUM_TOKENS-1:0] prio_q;
+
+  // Token state split into the tag part and the local part. A link tag reads the
+  // tag part by its tag and a local token reads the local part by its index, so no
+  // read can pass the end of an array.
+  token_attr_t [NUM_TAGS-1:0] tag_attr;
+  logic [NUM_TAGS-1:0] tag_done;
+  logic [NUM_TAGS-1:0] tag_at_head;
+  logic [NUM_TAGS-1:0][atl_pkg::ERR_W-1:0] tag_code;
+  token_attr_t [NUM_LOCAL-1:0] local_attr;
+  logic [NUM_LOCAL-1:0] local_done;
+  logic [NUM_LOCAL-1:0] local_at_head;
+  logic [NUM_LOCAL-1:0][atl_pkg::ERR_W-1:0] local_code;
 
   // Lists and walks, one per channel
   logic [1:0] list_append;
@@ -112,13 +131,18 @@ module atl_rob #(
   logic [1:0] cand_valid;
   logic [1:0][TOKEN_W-1:0] cand_token;
   logic [1:0][ID_W-1:0] cand_id;
+  logic [1:0] cand_local;
+  logic [1:0][TAG_W-1:0] cand_tag;
+  logic [1:0][LOCAL_W-1:0] cand_index;
   logic [1:0] cand_done;
   logic [1:0] cand_prio;
+  atl_pkg::err_code_e cand_code[2];
   logic [1:0] engine_ready;
   logic [1:0] take;
   logic [1:0] park_valid;
   logic [1:0][TOKEN_W-1:0] park_token;
   logic [1:0] park_done;
+  logic [1:0] park_local;
   logic [1:0] stop;
   logic [1:0][TOKEN_W-1:0] stop_token;
   logic [1:0][ID_W-1:0] stop_id;
@@ -140,7 +164,7 @@ module atl_rob #(
   // Read take attributes
   logic rd_take_link;
   logic [BEAT_CNT_W-1:0] rd_take_len;
-  logic [LOCAL_W-1:0] rd_take_local;
+  logic rd_take_reserve;
 
   // AXI outputs and returns
   logic r_valid;
@@ -214,23 +238,18 @@ module atl_rob #(
   assign cpl_in_valid[CPL_MATCH] = cpl_match.valid;
   assign cpl_in_token[CPL_MATCH] = cpl_match.token;
   assign cpl_in_code[CPL_MATCH] = cpl_match.code;
-  assign cpl_in_prio[CPL_MATCH] = cpl_match.priority_return;
   assign cpl_in_valid[CPL_LANE0] = cpl_lane0.valid;
   assign cpl_in_token[CPL_LANE0] = cpl_lane0.token;
   assign cpl_in_code[CPL_LANE0] = cpl_lane0.code;
-  assign cpl_in_prio[CPL_LANE0] = cpl_lane0.priority_return;
   assign cpl_in_valid[CPL_LANE1] = cpl_lane1.valid;
   assign cpl_in_token[CPL_LANE1] = cpl_lane1.token;
   assign cpl_in_code[CPL_LANE1] = cpl_lane1.code;
-  assign cpl_in_prio[CPL_LANE1] = cpl_lane1.priority_return;
   assign cpl_in_valid[CPL_TX_ABORT] = cpl_tx_abort.valid;
   assign cpl_in_token[CPL_TX_ABORT] = cpl_tx_abort.token;
   assign cpl_in_code[CPL_TX_ABORT] = cpl_tx_abort.code;
-  assign cpl_in_prio[CPL_TX_ABORT] = cpl_tx_abort.priority_return;
   assign cpl_in_valid[CPL_LOCAL] = cpl_local.valid;
   assign cpl_in_token[CPL_LOCAL] = cpl_local.token;
   assign cpl_in_code[CPL_LOCAL] = cpl_local.code;
-  assign cpl_in_prio[CPL_LOCAL] = cpl_local.priority_return;
 
   // Completions pass two registers against the append's one, so a local completion
   // in the cycle of its append finds the token's list entry and attributes written.
@@ -252,17 +271,9 @@ module atl_rob #(
   // without reset that only ever loads one value to its power-up value. The
   // link sources name tags below NUM_TAGS and the TX abort lane always reports
   // ERR_NOT_SENT. Ingress completes local tokens only, with the first four
-  // error codes, so we keep the local index and three code bits.
+  // error codes, so we keep the local index and three code bits. The priority
+  // of each source is the constant CPL_PRIORITY.
   always_ff @(posedge clk) begin
-    for (int i = 0; i < NUM_CPL; i++) begin
-      if (cpl_in_valid[i]) begin
-        cpl_early_prio_q[i] <= cpl_in_prio[i];
-      end
-      if (cpl_early_valid_q[i]) begin
-        cpl_prio_q[i] <= cpl_early_prio_q[i];
-      end
-    end
-
     for (int i = 0; i <= CPL_TX_ABORT; i++) begin
       if (cpl_in_valid[i]) begin
         link_early_tag_q[i] <= cpl_in_token[i][TAG_W-1:0];
@@ -313,16 +324,25 @@ module atl_rob #(
     cpl_in_token[CPL_TX_ABORT][TAG_W],
     cpl_in_token[CPL_LOCAL][TOKEN_W-1:LOCAL_W],
     cpl_in_code[CPL_TX_ABORT],
-    cpl_in_code[CPL_LOCAL][atl_pkg::ERR_W-1:LOCAL_CODE_W]
+    cpl_in_code[CPL_LOCAL][atl_pkg::ERR_W-1:LOCAL_CODE_W],
+    cpl_match.priority_return,
+    cpl_lane0.priority_return,
+    cpl_lane1.priority_return,
+    cpl_tx_abort.priority_return,
+    cpl_local.priority_return
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Attributes of completed tokens
   always_comb begin
-    for (int i = 0; i < NUM_CPL; i++) begin
-      cpl_write[i] = write_q[cpl_token_q[i]];
-      cpl_id[i] = id_q[cpl_token_q[i]];
-      cpl_head[i] = at_head_q[cpl_token_q[i]];
+    for (int i = 0; i <= CPL_TX_ABORT; i++) begin
+      cpl_write[i] = tag_attr[link_tag_q[i]].write;
+      cpl_id[i] = tag_attr[link_tag_q[i]].id;
+      cpl_head[i] = tag_at_head[link_tag_q[i]];
     end
+    cpl_write[CPL_LOCAL] = local_attr[local_entry(local_index_q)].write;
+    cpl_id[CPL_LOCAL] = local_attr[local_entry(local_index_q)].id;
+    cpl_head[CPL_LOCAL] = local_at_head[local_entry(local_index_q)];
   end
 
   // Readiness. A token becomes ready in exactly two ways: it completes while it
@@ -392,12 +412,8 @@ module atl_rob #(
       .q    (attr_q)
   );
 
-  for (genvar t = 0; t < NUM_TOKENS; t++) begin : g_attr
-    assign id_q[t]      = attr_q[t].id;
-    assign write_q[t]   = attr_q[t].write;
-    assign reserve_q[t] = attr_q[t].reserve;
-    assign len_q[t]     = attr_q[t].len;
-  end
+  assign tag_attr = attr_q[NUM_TAGS-1:0];
+  assign local_attr = attr_q[NUM_TOKENS-1:NUM_TAGS];
 
   // Token state in gated banks
   //
@@ -408,10 +424,10 @@ module atl_rob #(
     localparam int unsigned LAST = ((bank + 1) * TOKEN_BANK < NUM_TOKENS) ?
         (bank + 1) * TOKEN_BANK : NUM_TOKENS;
     localparam int unsigned CODE_W = (FIRST >= NUM_TAGS) ? LOCAL_CODE_W : atl_pkg::ERR_W;
+    localparam int unsigned TAG_LAST = (LAST < NUM_TAGS) ? LAST : NUM_TAGS;
 
     logic [LAST-FIRST-1:0] cpl_en;
     atl_pkg::err_code_e cpl_code[LAST-FIRST];
-    logic [LAST-FIRST-1:0] cpl_prio;
     logic app_bank_en;
     logic cpl_bank_en;
     logic state_en;
@@ -426,12 +442,10 @@ module atl_rob #(
       for (int t = 0; t < LAST - FIRST; t++) begin
         cpl_en[t]   = 1'b0;
         cpl_code[t] = atl_pkg::ERR_NONE;
-        cpl_prio[t] = 1'b0;
         for (int i = 0; i < NUM_CPL; i++) begin
           if (cpl_valid_q[i] && cpl_token_q[i] == TOKEN_W'(FIRST + t)) begin
             cpl_en[t]   = 1'b1;
             cpl_code[t] = cpl_code_q[i];
-            cpl_prio[t] = cpl_prio_q[i];
           end
         end
       end
@@ -491,13 +505,11 @@ module atl_rob #(
     end
 
     logic [CODE_W-1:0] code_bank[LAST-FIRST];
-    logic [LAST-FIRST-1:0] prio_bank;
 
     always_ff @(posedge cpl_clk) begin
       for (int t = 0; t < LAST - FIRST; t++) begin
         if (cpl_en[t]) begin
           code_bank[t] <= CODE_W'(cpl_code[t]);
-          prio_bank[t] <= cpl_prio[t];
         end
       end
     end
@@ -505,10 +517,43 @@ module atl_rob #(
     for (genvar t = 0; t < LAST - FIRST; t++) begin : g_token
       assign done_q[FIRST+t] = done_bank[t];
       assign at_head_q[FIRST+t] = at_head_bank[t];
-      assign code_q[FIRST+t] = atl_pkg::err_code_e'(atl_pkg::ERR_W'(code_bank[t]));
-      assign prio_q[FIRST+t] = prio_bank[t];
+      assign code_q[FIRST+t] = atl_pkg::ERR_W'(code_bank[t]);
+    end
+
+    // Priority flags, for tags only, because ingress alone completes local tokens
+    if (FIRST < NUM_TAGS) begin : g_tag_prio
+      logic [TAG_LAST-FIRST-1:0] prio_set;
+      logic [TAG_LAST-FIRST-1:0] prio_bank;
+
+      always_comb begin
+        for (int t = 0; t < TAG_LAST - FIRST; t++) begin
+          prio_set[t] = 1'b0;
+          for (int i = 0; i < NUM_CPL; i++) begin
+            if (CPL_PRIORITY[i] && cpl_valid_q[i] && cpl_token_q[i] == TOKEN_W'(FIRST + t)) begin
+              prio_set[t] = 1'b1;
+            end
+          end
+        end
+      end
+
+      always_ff @(posedge cpl_clk) begin
+        for (int t = 0; t < TAG_LAST - FIRST; t++) begin
+          if (cpl_en[t]) begin
+            prio_bank[t] <= prio_set[t];
+          end
+        end
+      end
+
+      assign prio_q[TAG_LAST-1:FIRST] = prio_bank;
     end
   end
+
+  assign tag_done = done_q[NUM_TAGS-1:0];
+  assign tag_at_head = at_head_q[NUM_TAGS-1:0];
+  assign tag_code = code_q[NUM_TAGS-1:0];
+  assign local_done = done_q[NUM_TOKENS-1:NUM_TAGS];
+  assign local_at_head = at_head_q[NUM_TOKENS-1:NUM_TAGS];
+  assign local_code = code_q[NUM_TOKENS-1:NUM_TAGS];
 
   // Local read lengths reach past four beats for unsupported bursts
   logic                                 local_len_write;
@@ -536,14 +581,23 @@ module atl_rob #(
   // Order lists
   for (genvar ch = 0; ch < 2; ch++) begin : g_list
     assign list_append[ch] = app_valid_q & (app_write_q == ch[0]);
-    assign cand_done[ch]   = done_q[cand_token[ch]];
-    assign cand_prio[ch]   = prio_q[cand_token[ch]];
-    assign park_done[ch]   = done_q[park_token[ch]];
-    assign stop_done[ch]   = park_valid[ch] ? park_done[ch] : cand_done[ch];
+
+    // Candidate and parked token state
+    assign cand_local[ch] = cand_token[ch][TAG_W];
+    assign cand_tag[ch] = cand_token[ch][TAG_W-1:0];
+    assign cand_index[ch] = local_entry(cand_token[ch][LOCAL_W-1:0]);
+    assign cand_done[ch] = cand_local[ch] ? local_done[cand_index[ch]] : tag_done[cand_tag[ch]];
+    assign cand_prio[ch] = !cand_local[ch] && prio_q[cand_tag[ch]];
+    assign cand_code[ch] = atl_pkg::err_code_e'(cand_local[ch] ? local_code[cand_index[ch]] :
+                                                tag_code[cand_tag[ch]]);
+    assign park_local[ch] = park_token[ch][TAG_W];
+    assign park_done[ch] = park_local[ch] ?
+        local_done[local_entry(park_token[ch][LOCAL_W-1:0])] : tag_done[park_token[ch][TAG_W-1:0]];
+    assign stop_done[ch] = park_valid[ch] ? park_done[ch] : cand_done[ch];
 
     always_comb begin
       for (int i = 0; i < NUM_CPL; i++) begin
-        prio_valid[ch][i] = cpl_valid_q[i] & cpl_prio_q[i] & (cpl_write[i] == ch[0]);
+        prio_valid[ch][i] = cpl_valid_q[i] & CPL_PRIORITY[i] & (cpl_write[i] == ch[0]);
       end
     end
 
@@ -582,10 +636,11 @@ module atl_rob #(
   end
 
   // Read return
-  assign rd_take_link = (cand_token[CH_RD] < TOKEN_W'(NUM_TAGS));
-  assign rd_take_local = LOCAL_W'(cand_token[CH_RD] - TOKEN_W'(NUM_TAGS));
-  assign rd_take_len = rd_take_link ? BEAT_CNT_W'(len_q[cand_token[CH_RD]]) :
-      local_len_q[rd_take_local];
+  assign rd_take_link = !cand_local[CH_RD];
+  assign rd_take_len = rd_take_link ? BEAT_CNT_W'(tag_attr[cand_tag[CH_RD]].len) :
+      local_len_q[cand_index[CH_RD]];
+  assign rd_take_reserve = rd_take_link ? tag_attr[cand_tag[CH_RD]].reserve :
+      local_attr[cand_index[CH_RD]].reserve;
 
   atl_rob_rd #(
       .NUM_TAGS (NUM_TAGS),
@@ -605,9 +660,9 @@ module atl_rob #(
       .take_token   (cand_token[CH_RD]),
       .take_id      (cand_id[CH_RD]),
       .take_len     (rd_take_len),
-      .take_code    (code_q[cand_token[CH_RD]]),
-      .take_reserved(reserve_q[cand_token[CH_RD]]),
-      .take_has_data(rd_take_link && code_q[cand_token[CH_RD]] == atl_pkg::ERR_NONE),
+      .take_code    (cand_code[CH_RD]),
+      .take_reserved(rd_take_reserve),
+      .take_has_data(rd_take_link && cand_code[CH_RD] == atl_pkg::ERR_NONE),
       .engine_ready (engine_ready[CH_RD]),
       .r_valid      (r_valid),
       .r_id         (r_id),
@@ -637,7 +692,7 @@ module atl_rob #(
       .take        (take[CH_WR]),
       .take_token  (cand_token[CH_WR]),
       .take_id     (cand_id[CH_WR]),
-      .take_code   (code_q[cand_token[CH_WR]]),
+      .take_code   (cand_code[CH_WR]),
       .engine_ready(engine_ready[CH_WR]),
       .b_valid     (b_valid),
       .b_id        (b_id),
