@@ -118,6 +118,10 @@ The reorder buffer keeps one linked list per ID and channel (256 read and 256 wr
 
 Aborted tokens carry a deadline, so they go to a priority ready queue that each engine serves first. A token that is ready ahead of an aborted token on the same ID is served with priority too, because otherwise the error waits behind every answered read queued on other IDs.
 
+Whether a completion asks for a priority return depends only on its source. The two abort lanes and the TX abort lane always do, and the matcher and ingress never do, so the buffer takes the priority of each completion input as a constant instead of registering it. Only tags keep a priority flag, because a local token is completed by ingress alone.
+
+The per-token state (append attributes, done and head flags, error codes, priority flags) is held in flops for all 576 tokens. We read it in two parts, so that no index can pass the end of an array. A token's top bit tells the parts apart. A tag reads the 512 tag entries by its 9 low bits, and a local token reads the 64 local entries by its 6 low bits. The matcher and the abort lanes only ever complete tags, so their inputs read the tag entries alone, and the ingress input reads the local entries alone. For example, local token 515 reads local entry 3.
+
 The R engine returns one 64 B read per cycle, on a single ID and on many. While its ready queue is empty it walks the next pointers speculatively, with the next-pointer RAM output feeding its own read address through one mux, and checks done on the registered token one stage later. A token found not done stays at the head for the done-while-head path. While the queue holds a token, we take that token instead and park the walk's next token for one cycle. A parked token that is done is loaded if the engine is free, and otherwise it leaves by the same stop path as a walk candidate, so a successor that is not done yet never costs a return cycle.
 
 Each channel ends in an output register, so every R and B output comes from a flop. The register takes the head of its queue when it is empty or when its beat is accepted, and a beat counts as returned only when the valid flop and the ready are both high. Slots, reservations and return done follow that accepted beat. The R queue in front of the register has three entries, so the read engine still holds four beats at most. The R payload register is 512 bits wide, and it sits behind a clock gate whose enable is its load. Return done to the table shares one port between the channels, and a channel whose return loses it must keep its register empty in the next cycle. Because the valid is a flop, that hold is decided a cycle early from the arbiter's next pending state.
