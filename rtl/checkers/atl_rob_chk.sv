@@ -250,6 +250,10 @@ module atl_rob_chk #(
   localparam int unsigned SEQ_W = $clog2(NUM_TOKENS) + 1;
   localparam int unsigned CPL_LOCAL = 4;
 
+  // Aborts from the two lanes and the TX stage ask for a priority return, the
+  // matcher and ingress never do
+  localparam logic [NUM_CPL-1:0] PRIORITY_SOURCES = 5'b01110;
+
   logic [NUM_TOKENS-1:0]            live_q;
   logic [NUM_TOKENS-1:0]            owed_q;
   logic [NUM_TOKENS-1:0]            done_q;
@@ -410,6 +414,66 @@ module atl_rob_chk #(
     end
   end
 
+  // Priority counts
+  //
+  // Each ID and channel counts its tokens that a priority source completed and the
+  // walk has not yet taken.
+  logic [NUM_TOKENS-1:0] prio_pending_q;
+  logic [CNT_W-1:0]      prio_add      [2][NUM_IDS];
+  logic [CNT_W-1:0]      prio_take     [2][NUM_IDS];
+  logic [CNT_W-1:0]      prio_count_q  [2][NUM_IDS];
+  logic                  prio_count_wrong;
+
+  always_comb begin
+    for (int ch = 0; ch < 2; ch++) begin
+      for (int i = 0; i < NUM_IDS; i++) begin
+        prio_add[ch][i] = '0;
+        prio_take[ch][i] = '0;
+      end
+    end
+    for (int i = 0; i < NUM_CPL; i++) begin
+      if (cpl_valid_q[i] && PRIORITY_SOURCES[i]) begin
+        prio_add[m_write_q[cpl_token_q[i]]][m_id_q[cpl_token_q[i]]] += 1'b1;
+      end
+    end
+    for (int ch = 0; ch < 2; ch++) begin
+      if (take[ch] && prio_pending_q[cand_token[ch]]) begin
+        prio_take[ch][m_id_q[cand_token[ch]]] += 1'b1;
+      end
+    end
+    prio_count_wrong = 1'b0;
+    for (int i = 0; i < NUM_IDS; i++) begin
+      if (rd_prio_cnt[i] != prio_count_q[0][i] || wr_prio_cnt[i] != prio_count_q[1][i]) begin
+        prio_count_wrong = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prio_pending_q <= '0;
+      for (int ch = 0; ch < 2; ch++) begin
+        for (int i = 0; i < NUM_IDS; i++) begin
+          prio_count_q[ch][i] <= '0;
+        end
+      end
+    end else begin
+      for (int ch = 0; ch < 2; ch++) begin
+        if (take[ch]) begin
+          prio_pending_q[cand_token[ch]] <= 1'b0;
+        end
+        for (int i = 0; i < NUM_IDS; i++) begin
+          prio_count_q[ch][i] <= prio_count_q[ch][i] + prio_add[ch][i] - prio_take[ch][i];
+        end
+      end
+      for (int i = 0; i < NUM_CPL; i++) begin
+        if (cpl_valid_q[i] && PRIORITY_SOURCES[i]) begin
+          prio_pending_q[cpl_token_q[i]] <= 1'b1;
+        end
+      end
+    end
+  end
+
   // Channel idle while a response is due and ready is high
   logic [7:0] gap_q[2];
 
@@ -450,10 +514,6 @@ module atl_rob_chk #(
   a_abort_code :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       cpl_in_valid[CPL_LOCAL-1] |-> cpl_in_code[CPL_LOCAL-1] == 4'(atl_pkg::ERR_NOT_SENT));
-
-  // Aborts from the two lanes and the TX stage ask for a priority return, the
-  // matcher and ingress never do
-  localparam logic [NUM_CPL-1:0] PRIORITY_SOURCES = 5'b01110;
 
   a_priority_source :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
@@ -595,6 +655,9 @@ module atl_rob_chk #(
 
   a_prio_flags :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en) !prio_flag_wrong);
+
+  a_prio_counts :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) !prio_count_wrong);
 
   a_slot_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en) 32'(slot_queued) <= 32'(slot_init));
