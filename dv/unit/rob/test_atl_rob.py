@@ -254,6 +254,60 @@ async def test_priority_preempts_walk(dut):
     check(latency <= PRIORITY_BOUND, f"walk held the aborted read for {latency} cycles")
 
 
+async def priority_behind_backlog(dut, seed, write, source, code):
+    # ID 0 sits behind every other ready ID in the round-robin order, so only the
+    # priority return brings its abort out within the bound.
+    env = RobEnv(dut, seed=seed)
+    await env.start()
+    env.p_rready = 0.0
+    env.p_bready = 0.0
+    if write:
+        for i in range(500):
+            env.submit(Request(1 + i % 200, True, 1, False, SRC_MATCH, ERR_NONE, 5))
+        for i in range(63):
+            env.submit(Request(1 + i, True, 1, True, SRC_LOCAL, ERR_DECODE, 0))
+    else:
+        for i in range(120):
+            env.submit(Request(1 + i, False, 4, False, SRC_MATCH, ERR_NONE, 5))
+        for i in range(63):
+            env.submit(Request(121 + i, False, 16, True, SRC_LOCAL, ERR_UNSUPPORTED, 0,
+                               axi_len=15))
+    ahead = env.submit(Request(0, write, 1, False, SRC_MATCH, ERR_NONE, 5))
+    aborted = env.submit(Request(0, write, 1 if write else 4, False, source, code, None))
+    while env.append_q or env.match_msgs or env.match_cur is not None:
+        await env.step()
+    await env.run(20)
+    env.release(aborted)
+    while aborted.complete_cycle is None:
+        await env.step()
+    env.p_rready = 1.0
+    env.p_bready = 1.0
+    await env.drain()
+    latency = aborted.finish_cycle - aborted.complete_cycle
+    dut._log.info("aborted %s out %d cycles after its abort, %d responses in all",
+                  "write" if write else "read", latency, len(env.model.finished))
+    check(ahead.finish_cycle < aborted.finish_cycle, "response ahead of the abort came later")
+    check(latency <= PRIORITY_BOUND, f"aborted {'write' if write else 'read'} took {latency} cycles")
+
+
+@cocotb.test()
+async def test_priority_behind_backlog_read(dut):
+    """A read aborted by its lane leaves ahead of a backlog of 1,500 beats on other IDs."""
+    await priority_behind_backlog(dut, 34, False, SRC_LANE0, ERR_READ_TIMEOUT)
+
+
+@cocotb.test()
+async def test_priority_behind_backlog_tx_abort(dut):
+    """A read aborted at the TX head leaves ahead of the same backlog."""
+    await priority_behind_backlog(dut, 35, False, SRC_TX_ABORT, ERR_NOT_SENT)
+
+
+@cocotb.test()
+async def test_priority_behind_backlog_write(dut):
+    """A write aborted by its lane leaves ahead of a backlog of 563 B responses."""
+    await priority_behind_backlog(dut, 36, True, SRC_LANE1, ERR_WRITE_UNKNOWN)
+
+
 @cocotb.test()
 async def test_abort_sources(dut):
     """Every abort source, priority completions mixed with normal ones on shared IDs."""
