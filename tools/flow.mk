@@ -15,11 +15,9 @@ DEFAULT_SIM ?= poppy
 # reported as clocking the gated bank (SV-258), and the race search behind
 # those reports runs out of work (SV-291). The second run reads the wrapper's
 # latch model and must show neither, which is what waives them in the first.
-# Any other warning fails, except SV-276 on the reorder buffer's token arrays
-# of 576 entries, whose reads are not yet kept in range as those of the shared
-# FIFO and RAM modules are.
+# Any other warning fails, a read that can pass the end of an array (SV-276)
+# included.
 LINT_GATE_WAIVED := SV-258 SV-291
-LINT_RANGE_WAIVED := rtl/rob/atl_rob\.sv:[0-9]+: this read of [a-z_]+ can pass the end of \[(0:575|575:0)\]
 
 define synth_lint
 	@mkdir -p $(4)
@@ -28,7 +26,7 @@ define synth_lint
 	$(GATESYN) lint --top $(1) --rules chip -f $(2) > $(4)/lint_gate_model.log 2>&1 \
 	  || { cat $(4)/lint_gate_model.log; exit 1; }
 	@bad=$$( { grep '^Warning:' $(4)/lint_gate_box.log | grep -v -F $(foreach code,$(LINT_GATE_WAIVED),-e '[$(code)]'); \
-	  grep '^Warning:' $(4)/lint_gate_model.log; } | grep -v -E '\[SV-276\].*($(LINT_RANGE_WAIVED))' ); \
+	  grep '^Warning:' $(4)/lint_gate_model.log; } ); \
 	  gate=$$(awk '/^Warning: \[SV-(258|291)\]/ {n++} /^Note: \[SV-258\] [0-9]+ more/ {n += $$3} END {print n + 0}' \
 	    $(4)/lint_gate_box.log); \
 	  if [ -n "$$bad" ]; then echo "$$bad"; echo "synthesis lint: warnings that no waiver covers"; exit 1; fi; \
