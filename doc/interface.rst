@@ -157,6 +157,8 @@ Requests at AXI
 
 A request is supported when it is INCR, has 64 B beats (AxSIZE 6), 1 to 4 beats (AxLEN 0 to 3), a 64 B aligned address, and stays inside one 4 KB page. Anything else completes locally with UNSUPPORTED. A write with more beats than the block buffers (AWLEN up to 255) is still accepted: its W beats are taken and dropped, and B is returned after WLAST. Exclusive accesses are treated as normal accesses and answered OKAY, which AXI defines as an exclusive failure. The cache attributes are ignored and the protection bits travel in the message.
 
+Requests are taken in the order they arrive and allocated one at a time, in that order. A request to a remote node takes one of 512 link tags, and a read also reserves one of 512 read data slots for each of its beats. A request that completes locally (see `Ordering at AXI`_) takes one of 64 local tokens instead. A request that finds no free tag, not enough free slots or no free local token waits, and every request behind it waits too, whatever it needs. So 512 reads of 64 B can be outstanding at once, but only 128 reads of 256 B, because those hold all 512 slots. Writes reserve no slots.
+
 Address decode
 ~~~~~~~~~~~~~~
 
