@@ -44,13 +44,17 @@ set block_ports {
 #             to a third unit (the table's same-cycle answers to a tag, the
 #             health lookups, the send handshake between ingress, table and
 #             link), and the split leaves every unit on it the same margin
+#   padding   the driver sends from flops, but its side must also hold the
+#             padding that hold repair adds behind them, because clk_ports
+#             spans both corners (up to a fifth of the period in the bridge
+#             build's completer and link interface, so 15% was too little)
 # The shares fit the crossings of both builds as make synth times them, in
 # steps of 5% where they can, and leave every path through a unit at least
 # its own delay between the unit's input and output delays.
 set uneven_splits {
-  {atl_completer cpl_data.beats_m1      atl_link      cpl_data.beats_m1      15 through}
-  {atl_completer cpl_data.sop           atl_link      cpl_data.sop           15 through}
-  {atl_completer cpl_data.valid         atl_link      cpl_data.valid         15 through}
+  {atl_completer cpl_data.beats_m1      atl_link      cpl_data.beats_m1      22 padding}
+  {atl_completer cpl_data.sop           atl_link      cpl_data.sop           22 padding}
+  {atl_completer cpl_data.valid         atl_link      cpl_data.valid         22 padding}
   {atl_completer evt                    atl_regs      evt_completer          77 driver}
   {atl_health    drain.marker_valid     atl_ingress   drain.marker_valid     25 through}
   {atl_health    hcmd.rd_state          atl_regs      hcmd.rd_state          75 through}
@@ -83,11 +87,11 @@ set uneven_splits {
   {atl_ingress   tx_data.valid          atl_link      req_data.valid         65 through}
   {atl_ingress   tx_hdr.valid           atl_link      req_hdr.valid          75 through}
   {atl_link      cpl_data.ready         atl_completer cpl_data.ready         70 through}
-  {atl_link      inb.hdr                atl_completer inb.hdr                15 receiver}
+  {atl_link      inb.hdr                atl_completer inb.hdr                25 padding}
   {atl_link      inb.sop                atl_completer inb.sop                45 through}
   {atl_link      pwr.lp_block           atl_completer pwr.lp_block           25 receiver}
   {atl_link      pwr.lp_block           atl_ingress   pwr.lp_block           20 through}
-  {atl_link      req_data.ready         atl_ingress   tx_data.ready          30 through}
+  {atl_link      req_data.ready         atl_ingress   tx_data.ready          37 through}
   {atl_link      req_hdr.ready          atl_ingress   tx_hdr.ready           25 through}
   {atl_link      rsp.hdr                atl_rsp_match rx.hdr                 25 through}
   {atl_link      rsp.sop                atl_rsp_match rx.sop                 25 through}
