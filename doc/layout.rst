@@ -209,8 +209,51 @@ units pass them on to a ready in the same cycle.
 The virtual clock has one latency for both corners, from the soonest
 arrival of the unit's tree at the fast corner to the latest at the slow one,
 so the port checks are the harder ones at both corners. A path from an input
-into a register therefore needs up to that spread (180 to 470 ps in the
-bridge build's link interface) as min delay, which hold repair adds.
+into a register therefore needs up to that spread as min delay, which hold
+repair adds, and so does a path from a register to an output. In the bridge
+build the spread is about 150 to 370 ps in the link interface and 190 to
+370 ps in the completer, while the tree of either unit spans only 100 ps
+and 40 ps at one corner.
+
+We would rather have the virtual clock follow the tree at each corner on its
+own, but the timer can only do that with a timing mode for each corner, and
+the stock flow times both corners in one mode. A latency given separately
+for min and max on ``clk_ports`` does not help either, because the timer
+applies a source latency by early and late arrival alone: setup at an output
+still took the soonest arrival and hold the latest. So the spread stays, and
+a crossing that leaves a unit's outputs little of the period must leave room
+for the padding too. A flop feeding such an output needs about the spread
+less its clock-to-output delay as padding at the fast corner, and the hold
+buffers that make it up are about 2.5 times slower at the slow corner, where
+they count against setup. These crossings have the reason ``padding`` in the
+constraint file, and their shares come from the layouts that failed on them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing
+     - Driver's share
+     - Figures it was set from (layouts with 15 % and 30 %)
+   * - ``inb.hdr``, link interface to completer
+     - 25 % (was 15 %)
+     - Link interface: hold -83.6 ps at the fast corner with setup +11 ps
+       at the slow one, so 84 ps of padding at the fast corner (about 210 ps
+       at the slow one) did not fit. Completer: the worst path from
+       ``inb.hdr`` into a register had +366 ps, and 300 ps of it went to the
+       link interface.
+   * - ``cpl_data.sop``, ``cpl_data.valid``, ``cpl_data.beats_m1``,
+       completer to link interface
+     - 22 % (was 15 %)
+     - Completer: hold -42.4 ps at the fast corner with setup +20 ps at the
+       slow one. Link interface: the path from ``cpl_data.beats_m1`` through
+       to ``req_data.ready`` had +24 ps, so the 210 ps that the completer
+       gained had to come from ``req_data.ready``.
+   * - ``req_data.ready``, link interface to ingress
+     - 37 % (was 30 %)
+     - Keeps the link interface's paths from ``cpl_data`` to
+       ``req_data.ready`` at their margin. The ingress had +300 ps on its path
+       from ``tx_data.ready`` to ``tx.req_send`` after the clock tree, of
+       which it gives 210 ps.
 
 The constraint file has one timing exception. A path straight through a
 unit, from an input to an output, is checked against the period less its
@@ -281,6 +324,11 @@ which is how the few units that differ are set.
        a connected pin (1,919 in the table, which fell to 33 once snapped).
        The one unit that had routed clean before, the completer, had its
        macros at this offset by chance.
+   * - ``PRE_GLOBAL_ROUTE_TCL``
+     - ``syn/pnr/macro_pins.tcl`` for ``atl_ingress`` and ``atl_rob``
+     - Puts an M5 blockage as wide as a supply strap (0.12 um) over the pin
+       column of every macro mirrored in x, unless a strap of the grid
+       already lies there. See the note on pin access below.
    * - ``PLACE_DENSITY``, ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``
      - 0.60, 0.50 for ``atl_rob``, ``atl_ort`` and ``atl_ingress``, 1 site
      - The stock density for ASAP7, lower where the macros crowd the
@@ -309,6 +357,31 @@ which is how the few units that differ are set.
    * - ``NUM_CORES``
      - 4
      - Three layouts run side by side on a shared machine.
+
+Pin access at the macros
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The router's violations in the ingress all sat at the pin columns of two of
+its seven macros mirrored in x (``MY``, pins on the right side). Of the 218
+left by its first attempt (requester build), 200 were on M4 and M5 within
+0.1 um of the columns of ``u_tx`` row 2 column 0 and row 0 column 1:
+end-of-line spacing and keep-out to the macro's own M4 obstruction, and
+shorts and spacing to its VDD and VSS stubs. The other 18 were cut and
+end-of-line spacing between vias at the columns of two macros in ``R0``. The
+channels in front of the failing columns were no more crowded than the
+others.
+
+The routed nets show the cause. Where an M5 track crosses a pin column
+(the grid snap puts one 1 nm inside the column), the router drops its via
+onto the pin and adds an M4 patch from 61 to 11 nm to the left of it, to
+meet the minimum area. On a macro in ``R0`` that patch lies outside the
+macro. On a mirrored macro it reaches 84 nm into the macro, across the 76 nm
+gap to the obstruction and over the ends of the stubs. The other mirrored
+macros routed clean because a supply strap of the M5 grid lay over their
+pin columns, so their wires left the pins on M4 and went up outside. The
+fence gives every mirrored column that condition. The channel width, the
+layer range and the layer adjustment of global routing were left alone,
+since nothing pointed at capacity.
 
 Tuning runs
 -----------
