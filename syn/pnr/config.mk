@@ -67,12 +67,10 @@ export MACRO_PLACE_HALO = $(call unit_setting,MACRO_PLACE_HALO,10 4)
 export MACRO_ROWS_HALO_X = $(call unit_setting,MACRO_ROWS_HALO_X,10)
 export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_grid.tcl
 
-# The ingress and the reorder buffer left the router with violations at the
-# pin columns of their mirrored macros, so these get an M5 fence over the
-# column before routing (see macro_pins.tcl).
-PRE_GLOBAL_ROUTE_TCL_atl_ingress = $(PNR_DIR)macro_pins.tcl
-PRE_GLOBAL_ROUTE_TCL_atl_rob = $(PNR_DIR)macro_pins.tcl
-export PRE_GLOBAL_ROUTE_TCL = $(call unit_setting,PRE_GLOBAL_ROUTE_TCL,)
+# The router left violations at the pin columns of mirrored macros in the
+# ingress, the reorder buffer and the completer, so every such column gets
+# an M5 fence before routing (see macro_pins.tcl).
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)macro_pins.tcl
 
 # Placement
 export PLACE_DENSITY = $(call unit_setting,PLACE_DENSITY,0.60)
