@@ -82,6 +82,10 @@ export GLOBAL_PLACEMENT_ARGS = $(call unit_setting,GLOBAL_PLACEMENT_ARGS,-routab
 # The table met hold at the fast corner by 1.8 ps too little on its
 # tagstate outputs with no margin, and passes with repair aiming 20 ps past.
 HOLD_SLACK_MARGIN_atl_ort = 20
+
+# The bridge build's link interface lost 4.8 ps of hold after routing on
+# inb.data, an even crossing, and passed with the same 20 ps.
+HOLD_SLACK_MARGIN_atl_link = 20
 export HOLD_SLACK_MARGIN = $(call unit_setting,HOLD_SLACK_MARGIN,0)
 export POST_CTS_TCL = $(PNR_DIR)hold.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl
