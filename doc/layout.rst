@@ -325,10 +325,11 @@ which is how the few units that differ are set.
        The one unit that had routed clean before, the completer, had its
        macros at this offset by chance.
    * - ``PRE_GLOBAL_ROUTE_TCL``
-     - ``syn/pnr/macro_pins.tcl`` for ``atl_ingress`` and ``atl_rob``
+     - ``syn/pnr/macro_pins.tcl``
      - Puts an M5 blockage as wide as a supply strap (0.12 um) over the pin
        column of every macro mirrored in x, unless a strap of the grid
-       already lies there. See the note on pin access below.
+       already lies there. See the note on pin access below. The units that
+       passed before it was added (see Attempts) were not laid out again.
    * - ``PLACE_DENSITY``, ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``
      - 0.60, 0.50 for ``atl_rob``, ``atl_ort`` and ``atl_ingress``, 1 site
      - The stock density for ASAP7, lower where the macros crowd the
@@ -340,9 +341,11 @@ which is how the few units that differ are set.
      - Global placement swells the cells of crowded areas until the busiest
        1 % of the routing grid is at 70 % of its capacity.
    * - ``HOLD_SLACK_MARGIN``
-     - 0, 20 ps for ``atl_ort``
+     - 0, 20 ps for ``atl_ort`` and ``atl_link``
      - The table missed hold at the fast corner by 1.8 ps on its first
-       attempt, and passed with repair aiming 20 ps past.
+       attempt, and passed with repair aiming 20 ps past. The bridge build's
+       link interface lost 4.8 ps after routing on ``inb.data`` and passed
+       with the same margin.
    * - ``POST_CTS_TCL``
      - ``syn/pnr/hold.tcl``
      - Repairs hold after the clock tree with up to 60 % more cells as
@@ -426,9 +429,10 @@ attempts. They showed these effects.
 Results
 -------
 
-All figures below come from the first attempt of each unit on the current
-RTL, made with ``make layout_<build>_<unit>`` and read by ``make pnr_table``.
-Slacks are the worst end at each corner after extraction of the routed
+The figures below come from the first attempt of each unit on the current
+RTL, made with ``make layout_<build>_<unit>`` and read by ``make pnr_table``,
+except where the last column names a later layout. The other second
+attempts are listed under Attempts. Slacks are the worst end at each corner after extraction of the routed
 layout, in ps. A layout that ended before its sign-off reports has no
 figures, and the last column says where it ended.
 
@@ -449,16 +453,17 @@ figures, and the last column says where it ended.
      - Result
    * - ``atl_ingress``
      - requester
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - 218
-     - none
-     - detailed routing left 218 violations, not extracted
+     - 38,877
+     - 27
+     - 25,308
+     - -0.9
+     - 0.0
+     - +106.7
+     - -69.3
+     - 0
+     - 0
+     - fails setup at WC and hold at BC
+       (``hl_tx.dest``), attempt 2
    * - ``atl_ort``
      - requester
      - 65,743
@@ -545,16 +550,17 @@ figures, and the last column says where it ended.
      - pass
    * - ``atl_ingress``
      - bridge
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - 25
-     - none
-     - detailed routing left 25 violations, not extracted
+     - 37,313
+     - 27
+     - 25,239
+     - +9.4
+     - 0.0
+     - +100.8
+     - -60.6
+     - 0
+     - 0
+     - fails hold at BC (``hl_tx.dest``),
+       attempt 2
    * - ``atl_ort``
      - bridge
      - 65,058
@@ -617,16 +623,17 @@ figures, and the last column says where it ended.
      - stopped in detailed routing with 4,543 violations
    * - ``atl_link``
      - bridge
-     - 62,448
+     - 61,348
      - 54
-     - 28,696
-     - +3.9
-     - +17.8
-     - +79.7
-     - -46.6
+     - 28,705
+     - +12.4
+     - +21.4
+     - +89.9
+     - +16.6
      - 0
      - 0
-     - fails hold at BC
+     - pass, on the constraints and
+       settings now in force (constraint run)
    * - ``atl_regs``
      - bridge
      - 12,803
@@ -641,16 +648,17 @@ figures, and the last column says where it ended.
      - pass
    * - ``atl_completer``
      - bridge
-     - 143,102
+     - 144,058
      - 10
-     - 43,245
-     - -2.2
-     - +43.4
-     - +72.1
-     - -61.2
+     - 43,256
+     - +23.4
+     - +52.9
+     - +85.8
+     - +10.2
      - 0
      - 0
-     - fails setup at WC, hold at BC
+     - pass, on the constraints and
+       settings now in force (constraint run)
 
 Attempts
 --------
