@@ -757,6 +757,56 @@ of the layout target, as listed.
      - detailed routing ended with 1,000 violations (392 at its best
        iteration), so the layout was not extracted. After global routing:
        setup -14.4 ps, hold -165.6 ps
+   * - ``atl_ingress``, requester
+     - 1, repeated
+     - as attempt 1, for the router's DRC report
+     - the same 218 violations as attempt 1 (2 min 42 s)
+   * - ``atl_ingress``, requester
+     - 2
+     - M5 fence over the mirrored pin columns, the splits now in force
+     - routed clean, every net routed. Setup -0.9 ps at the slow corner
+       (``hl_tx.dest[9]``) and +106.7 ps at the fast one, hold 0.0 ps and
+       -69.3 ps (``hl_tx.dest[3]``). Hold also fails at the fast corner on
+       ``hl_alloc.dest``, ``tx.req_tag``, ``tx_data.beats_m1`` and a few bits
+       of ``tx_data.hdr`` and ``tx_hdr.hdr`` (4 min 20 s)
+   * - ``atl_ingress``, bridge
+     - 2
+     - as the requester's attempt 2
+     - routed clean, every net routed. Setup +9.4 ps and +100.8 ps, hold
+       0.0 ps and -60.6 ps (``hl_tx.dest[0]``) at the slow and fast corner
+       (4 min 0 s)
+   * - ``atl_link``, bridge
+     - constraint run 1
+     - as attempt 1, repeated
+     - routed clean. Setup +6.1 ps and +89.9 ps, hold +13.1 ps and -83.6 ps
+       (``inb.hdr[4]``) at the slow and fast corner (7 min 28 s)
+   * - ``atl_link``, bridge
+     - constraint run 2
+     - the splits now in force
+     - routed clean. Setup +4.3 ps and +78.3 ps, hold +14.9 ps and -4.8 ps
+       (``inb.data[139]``, an even crossing). ``inb.hdr`` now had +12.3 ps
+       of hold and +167.7 ps of setup (3 min 18 s)
+   * - ``atl_link``, bridge
+     - constraint run 3
+     - the splits now in force, ``HOLD_SLACK_MARGIN_atl_link=20``
+     - pass: setup +12.4 ps and +89.9 ps, hold +21.4 ps and +16.6 ps, no
+       DRC violation, every net routed (4 min 22 s)
+   * - ``atl_completer``, bridge
+     - constraint run 1
+     - as attempt 1, repeated
+     - routed clean. Setup +14.2 ps and +83.3 ps, hold +45.0 ps and
+       -42.4 ps (``cpl_data.beats_m1[1]``) (13 min 39 s)
+   * - ``atl_completer``, bridge
+     - constraint run 2
+     - the splits now in force
+     - detailed routing left 33 violations at the pin column of one mirrored
+       macro (``u_ctx`` row 0 column 0), so the layout was not extracted
+       (8 min 14 s)
+   * - ``atl_completer``, bridge
+     - constraint run 3
+     - the splits now in force, M5 fence over the mirrored pin columns
+     - pass: setup +23.4 ps and +85.8 ps, hold +52.9 ps and +10.2 ps, no
+       DRC violation, every net routed (6 min 38 s)
 
 The reorder buffer is the unit that does not route. In both builds and at
 both densities the router was left with about 4,000 violations at the pin
