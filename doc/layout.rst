@@ -664,9 +664,13 @@ Attempts
 --------
 
 Every attempt below was made on the current RTL, from the same unit
-netlists. The first attempt of every unit used the settings above. The
-second attempts so far changed the settings of one unit on the command line
-of the layout target, as listed.
+netlists. The first attempts used the settings of their time, before the
+padding splits and the M5 fence. Most second attempts changed the settings
+of one unit on the command line of the layout target, as listed, and the
+later ones ran on the settings above. The constraint runs of the link
+interface and the completer (bridge build) prove the padding splits on
+these netlists. The RTL of both units is changing, so they do not count as
+attempts, and both units will be laid out again on their new netlists.
 
 .. list-table::
    :header-rows: 1
