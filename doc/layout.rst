@@ -391,8 +391,9 @@ Tuning runs
 
 The settings above were found on layouts of the requester build and of the
 bridge build's link interface and completer from netlists of the RTL before
-its last changes. Those runs tuned the floorplans and do not count as
-attempts. They showed these effects.
+its last changes, and the M5 fence on routing trials and on the reorder
+buffer, whose RTL is changing. Those runs tuned the floorplans and do not
+count as attempts. They showed these effects.
 
 .. list-table::
    :header-rows: 1
@@ -425,6 +426,11 @@ attempts. They showed these effects.
      - A die sized by its cells at 30 %. A write enable of the bridge
        build's receive queue that drove 588 macro pins from one buffer
        (setup -1,516 ps) became a tree and met setup.
+   * - M5 fence, routed on the placement of the ingress's first attempt
+       (requester build, current RTL)
+     - Global and detailed routing of the saved placement, with five of its
+       seven mirrored columns fenced (two lay under straps), ended with no
+       violation, where the same placement had left 218 (3 min 36 s).
 
 Results
 -------
