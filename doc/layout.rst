@@ -569,16 +569,17 @@ figures, and the last column says where it ended.
        attempt 2
    * - ``atl_ort``
      - bridge
-     - 65,058
+     - 69,697
      - 12
-     - 30,272
-     - +41.1
-     - -16.5
-     - +309.3
-     - +3.6
-     - 2
+     - 30,385
+     - +7.4
+     - +31.9
+     - +273.9
+     - -36.5
      - 0
-     - fails hold at WC, router DRC violations
+     - 0
+     - fails hold at BC (``tagstate.live``),
+       attempt 2
    * - ``atl_timeout``
      - bridge
      - 90,928
@@ -767,6 +768,15 @@ attempts, and both units will be laid out again on their new netlists.
      - detailed routing ended with 1,000 violations (392 at its best
        iteration), so the layout was not extracted. After global routing:
        setup -14.4 ps, hold -165.6 ps
+   * - ``atl_ort``, bridge
+     - 2
+     - ``HOLD_SLACK_MARGIN_atl_ort=20`` (now in the settings), M5 fence over
+       the mirrored pin columns, the splits now in force
+     - routed clean, every net routed. Setup +7.4 ps and +273.9 ps, hold
+       +31.9 ps and -36.5 ps (``tagstate.live[425]``) at the slow and fast
+       corner. The worst setup end is ``tagstate.quarantined[175]``, so the
+       table's side of that crossing (20 %) had no room left for the padding
+       (8 min 50 s)
    * - ``atl_ingress``, requester
      - 1, repeated
      - as attempt 1, for the router's DRC report
