@@ -777,6 +777,12 @@ attempts, and both units will be laid out again on their new netlists.
        corner. The worst setup end is ``tagstate.quarantined[175]``, so the
        table's side of that crossing (20 %) had no room left for the padding
        (8 min 50 s)
+   * - ``atl_link``, requester
+     - 2
+     - the settings above (``HOLD_SLACK_MARGIN_atl_link=20``, the M5 fence,
+       ``req_data.ready`` at 37 %), to check that it still passes
+     - pass: setup +167.3 ps and +377.4 ps, hold +20.0 ps and +18.0 ps, no
+       DRC violation, every net routed (1 min 53 s)
    * - ``atl_ingress``, requester
      - 1, repeated
      - as attempt 1, for the router's DRC report
