@@ -431,6 +431,17 @@ count as attempts. They showed these effects.
      - Global and detailed routing of the saved placement, with five of its
        seven mirrored columns fenced (two lay under straps), ended with no
        violation, where the same placement had left 218 (3 min 36 s).
+   * - M5 fence on the reorder buffer (requester build, current RTL, with
+       the settings above)
+     - 25 mirrored columns fenced (one lay under a strap). Detailed routing
+       fell from 19,933 violations to 12 at its best iteration and ended
+       with 26, against about 4,000 before, so the layout was not
+       extracted. The 26 are end-of-line and cut spacing between signal
+       wires on M5 and V4, none of them at a macro's obstruction or stubs.
+       With placement estimates on the globally routed layout, setup was
+       -4.2 ps at the slow corner (``local_free_q[27]``) and hold -68.9 ps
+       at the fast corner on ``alloc.rsv_avail``, an output fed from flops
+       with 20 % of the period on its side (12 min 34 s).
 
 Results
 -------
@@ -834,16 +845,26 @@ attempts, and both units will be laid out again on their new netlists.
      - pass: setup +23.4 ps and +85.8 ps, hold +52.9 ps and +10.2 ps, no
        DRC violation, every net routed (6 min 38 s)
 
-The reorder buffer is the unit that does not route. In both builds and at
+The reorder buffer did not route in its attempts. In both builds and at
 both densities the router was left with about 4,000 violations at the pin
 columns of its 50 macros, nearly all of them spacing to the macros' own M4
-obstruction next to the pins, and the count had stopped falling. After
-global routing and its repair, with estimated parasitics, setup was met
-(+0.4 ps requester, +0.5 ps bridge) and hold was not (-79.5 ps and
--138.4 ps). A layout at reduced sizes, with the reorder
-buffer's own parameters overridden at synthesis, is the next step, and needs
-an option of the synthesis flow to override a unit's parameters that does
-not exist yet.
+obstruction next to the pins, and the count had stopped falling. That was
+the fault of pin access at mirrored macros described above, and with the M5
+fence the tuning run on the same netlist ended with 26 violations away from
+the macros. After global routing and its repair, with estimated parasitics,
+setup was met in the attempts (+0.4 ps requester, +0.5 ps bridge) and hold
+was not (-79.5 ps and -138.4 ps).
+
+The misses that remain after routing clean are all of one kind. An output
+fed from flops, with a small share of the period on its side, needs the
+padding for the latency spread of ``clk_ports`` and has no setup room for
+it. These are ``hl_tx.dest``, ``hl_alloc.dest`` (10 %) and ``tx.req_tag``
+(15 %) of the ingress, ``tagstate.live`` (20 %) of the table in the bridge
+build and ``alloc.rsv_avail`` (20 %) of the reorder buffer. Their receivers
+were not laid out again here, so their splits were left as they were. The
+lookups of the health manager sit on a chain of seven units with under
+200 ps to spare in synthesis, so ``hl_tx.dest`` and ``hl_alloc.dest`` cannot
+take more of the period from their receivers.
 
 Routed netlist test
 -------------------
