@@ -861,10 +861,13 @@ padding for the latency spread of ``clk_ports`` and has no setup room for
 it. These are ``hl_tx.dest``, ``hl_alloc.dest`` (10 %) and ``tx.req_tag``
 (15 %) of the ingress, ``tagstate.live`` (20 %) of the table in the bridge
 build and ``alloc.rsv_avail`` (20 %) of the reorder buffer. Their receivers
-were not laid out again here, so their splits were left as they were. The
-lookups of the health manager sit on a chain of seven units with under
-200 ps to spare in synthesis, so ``hl_tx.dest`` and ``hl_alloc.dest`` cannot
-take more of the period from their receivers.
+were not laid out again here, so their splits were left as they were. In
+synthesis the chains behind ``tagstate.live`` and ``alloc.rsv_avail`` have
+about 1,000 ps and 1,400 ps to spare, ``tx.req_tag`` 320 to 820 ps and
+``hl_alloc.dest`` 430 to 540 ps, so these can be widened as the link
+interface's and the completer's were. ``hl_tx.dest`` in the bridge build
+starts a chain of seven units with 168 ps to spare, which leaves nothing to
+move.
 
 Routed netlist test
 -------------------
