@@ -888,33 +888,39 @@ netlist of every unit: the reorder buffer did not route in either build.
 What was run and what was not
 -----------------------------
 
-Every unit of both builds was laid out at full size on the current RTL, and
-the table (requester), the completer, the link interface (bridge) and the
-reorder buffer (requester) a second time. These pass: the health manager,
-the timeout engine, the registers and the response matcher of both builds,
-the link interface of the requester build, and the table of the requester
-build at its second attempt, whose hold margin of 20 ps is now its setting.
-No build passes as a whole. The reorder buffer does not route in either
-build, and the ingress leaves detailed routing with violations at its macro
-pin columns in both. The completer and the bridge build's link interface
-miss hold at the fast corner after two attempts, each on an output that has
-15 % of the period for its side, so repair cannot pad it. The bridge build's
-table was left with two router violations and a hold miss of 16.5 ps at the
-slow corner on its first attempt.
+Every unit of both builds was laid out at full size on the current RTL.
+These pass: the health manager, the timeout engine, the registers and the
+response matcher of both builds, the link interface of the requester build
+(again on the settings now in force), and the table of the requester build
+at its second attempt. The link interface and the completer of the bridge
+build pass on the padding splits and the M5 fence, in constraint runs on
+the same netlists, and will be laid out again on their new RTL.
+
+No build passes as a whole. The ingress routes clean in both builds at its
+second attempt, and misses hold at the fast corner by 69.3 ps (requester,
+with 0.9 ps of setup) and 60.6 ps (bridge) on ``hl_tx.dest``. The bridge
+build's table routes clean at its second attempt and misses hold at the fast
+corner by 36.5 ps on ``tagstate.live``. These are the last attempts of
+these units on this RTL. The reorder buffer has had no attempt with the
+fence. Its tuning run in the requester build ended with 26 violations, and
+no attempt of the bridge build's reorder buffer was made with the fence.
 
 No layout at reduced sizes was run. It needs an option of the synthesis
 flow to override the parameters of one unit, which does not exist yet. The
-second attempts of the reorder buffer (bridge), the ingress (both builds)
-and the table (bridge) were not run.
+units that passed before the fence and the padding splits (the health
+manager, the timeout engine, the registers, the response matcher, and the
+requester build's table) were not laid out again with them.
 
 The routed netlist test was not run, because no build has a routed netlist
 of every unit.
 
-The layout constraints were checked on the final netlists of both builds:
-the output and input delays of all 8,163 crossings of the requester build
-and 9,886 of the bridge build add up to the period. That check first found
-one short crossing (``alloc.tag`` from the ingress to the table, 150 ps
-short), whose split was added before the table was laid out.
+The layout constraints were checked again after the padding splits, on the
+netlists of the current RTL: the output and input delays of all 8,163
+crossings of the requester build and 9,862 of the bridge build add up to
+the period. For the units not laid out again, the check read the port
+delays that the timer held at the first step of the flow. An earlier run
+of the check found one short crossing (``alloc.tag`` from the ingress to the
+table, 150 ps short), whose split was added before the table was laid out.
 
 Note that the layouts keep every intermediate step of the flow, several GB
 per large unit, so ``build/pnr`` of both builds takes about 20 GB.
