@@ -46,8 +46,9 @@ set block_ports {
 #             link), and the split leaves every unit on it the same margin
 #   padding   the driver sends from flops, but its side must also hold the
 #             padding that hold repair adds behind them, because clk_ports
-#             spans both corners (up to a fifth of the period in the bridge
-#             build's completer and link interface, so 15% was too little)
+#             spans both corners (some 200 ps at the slow corner in the
+#             bridge build's completer and link interface, which 15% of the
+#             period did not leave room for)
 # The shares fit the crossings of both builds as make synth times them, in
 # steps of 5% where they can, and leave every path through a unit at least
 # its own delay between the unit's input and output delays.
