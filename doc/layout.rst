@@ -328,8 +328,9 @@ which is how the few units that differ are set.
      - ``syn/pnr/macro_pins.tcl``
      - Puts an M5 blockage as wide as a supply strap (0.12 um) over the pin
        column of every macro mirrored in x, unless a strap of the grid
-       already lies there. See the note on pin access below. The units that
-       passed before it was added (see Attempts) were not laid out again.
+       already lies there. See the note on pin access below. Of the units
+       that passed before it was added, only the requester build's link
+       interface was laid out again.
    * - ``PLACE_DENSITY``, ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``
      - 0.60, 0.50 for ``atl_rob``, ``atl_ort`` and ``atl_ingress``, 1 site
      - The stock density for ASAP7, lower where the macros crowd the
@@ -364,10 +365,11 @@ which is how the few units that differ are set.
 Pin access at the macros
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The router's violations in the ingress all sat at the pin columns of two of
-its seven macros mirrored in x (``MY``, pins on the right side). Of the 218
-left by its first attempt (requester build), 200 were on M4 and M5 within
-0.1 um of the columns of ``u_tx`` row 2 column 0 and row 0 column 1:
+The router's violations in the ingress all sat at macro pin columns, most
+of them at two of its seven macros mirrored in x (``MY``, pins on the right
+side). Of the 218 left by its first attempt (requester build), 200 were on
+M4 and M5 within 0.1 um of the columns of ``u_tx`` row 2 column 0 and row 0
+column 1:
 end-of-line spacing and keep-out to the macro's own M4 obstruction, and
 shorts and spacing to its VDD and VSS stubs. The other 18 were cut and
 end-of-line spacing between vias at the columns of two macros in ``R0``. The
@@ -449,8 +451,8 @@ Results
 The figures below come from the first attempt of each unit on the current
 RTL, made with ``make layout_<build>_<unit>`` and read by ``make pnr_table``,
 except where the last column names a later layout. The other second
-attempts are listed under Attempts. Slacks are the worst end at each corner after extraction of the routed
-layout, in ps. A layout that ended before its sign-off reports has no
+attempts are listed under Attempts. Slacks are the worst end at each corner
+after extraction of the routed layout, in ps. A layout that ended before its sign-off reports has no
 figures, and the last column says where it ended.
 
 .. list-table::
