@@ -71,6 +71,7 @@ export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_grid.tcl
 # ingress, the reorder buffer and the completer, so every such column gets
 # an M5 fence before routing (see macro_pins.tcl).
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)macro_pins.tcl
+export MACRO_PIN_FENCE = $(call unit_setting,MACRO_PIN_FENCE,mirrored)
 
 # Placement
 export PLACE_DENSITY = $(call unit_setting,PLACE_DENSITY,0.60)

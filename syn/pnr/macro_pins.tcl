@@ -29,14 +29,25 @@ foreach net [$block getNets] {
   }
 }
 
+# MACRO_PIN_FENCE all fences the columns on the left side too. Those were
+# routed clean in most units, but the reorder buffer still left a few
+# end-of-line faults between the vias of neighbouring pins there.
+set every_column [expr {[info exists ::env(MACRO_PIN_FENCE)] && $::env(MACRO_PIN_FENCE) eq "all"}]
+
 set fenced 0
 set covered 0
 foreach inst [$block getInsts] {
-  if {![[$inst getMaster] isBlock] || [$inst getOrient] ni {MY R180}} {
+  if {![[$inst getMaster] isBlock]} {
     continue
   }
   set box [$inst getBBox]
-  set center [expr {[$box xMax] - $column / 2}]
+  if {[$inst getOrient] in {MY R180}} {
+    set center [expr {[$box xMax] - $column / 2}]
+  } elseif {$every_column} {
+    set center [expr {[$box xMin] + $column / 2}]
+  } else {
+    continue
+  }
   set left [expr {$center - $fence / 2}]
   set right [expr {$center + $fence / 2}]
 
@@ -56,4 +67,4 @@ foreach inst [$block getInsts] {
   odb::dbObstruction_create $block $metal5 $left [$box yMin] $right [$box yMax]
   incr fenced
 }
-puts "M5 fence over the pin columns of $fenced mirrored macros, $covered already under a strap"
+puts "M5 fence over the pin columns of $fenced macros, $covered already under a strap"
