@@ -68,10 +68,12 @@ export MACRO_ROWS_HALO_X = $(call unit_setting,MACRO_ROWS_HALO_X,10)
 export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_grid.tcl
 
 # The router left violations at the pin columns of mirrored macros in the
-# ingress, the reorder buffer and the completer, so every such column gets
-# an M5 fence before routing (see macro_pins.tcl).
+# ingress, the reorder buffer and the completer, and a few between the vias
+# of neighbouring pins on the other side in the reorder buffer. Every pin
+# column gets an M5 fence before routing (see macro_pins.tcl), and a unit
+# can take MACRO_PIN_FENCE_<unit> = mirrored to fence the mirrored ones only.
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)macro_pins.tcl
-export MACRO_PIN_FENCE = $(call unit_setting,MACRO_PIN_FENCE,mirrored)
+export MACRO_PIN_FENCE = $(call unit_setting,MACRO_PIN_FENCE,all)
 
 # Placement
 export PLACE_DENSITY = $(call unit_setting,PLACE_DENSITY,0.60)

@@ -29,10 +29,10 @@ foreach net [$block getNets] {
   }
 }
 
-# MACRO_PIN_FENCE all fences the columns on the left side too. Those were
-# routed clean in most units, but the reorder buffer still left a few
-# end-of-line faults between the vias of neighbouring pins there.
-set every_column [expr {[info exists ::env(MACRO_PIN_FENCE)] && $::env(MACRO_PIN_FENCE) eq "all"}]
+# MACRO_PIN_FENCE all fences the columns on the left side too. Those mostly
+# routed clean with the via on the pin, but the reorder buffer still left a
+# few end-of-line faults on M5 between the vias of neighbouring pins there.
+set every_column [expr {![info exists ::env(MACRO_PIN_FENCE)] || $::env(MACRO_PIN_FENCE) ne "mirrored"}]
 
 set fenced 0
 set covered 0
