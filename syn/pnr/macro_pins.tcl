@@ -1,4 +1,4 @@
-# M5 fences over the pin columns of mirrored macros
+# M5 fences over the macro pin columns
 #
 # Where a free M5 track crosses a macro's pin column, the router drops its via
 # onto the pin and pads the M4 around it towards lower x. On a macro mirrored
@@ -6,8 +6,8 @@
 # obstruction and supply stubs just inside the column, and the router never
 # clears it. Wherever a supply strap of the grid already lay over such a
 # column, the wires left the pins on M4 first and routed clean. We block M5
-# over the other mirrored columns with a fence as wide as a strap, so that
-# every pin of these macros is reached the same way.
+# over the other columns with a fence as wide as a strap, so that every pin
+# is reached that way.
 set block [ord::get_db_block]
 set metal5 [[[ord::get_db] getTech] findLayer M5]
 set dbu [$block getDefUnits]
