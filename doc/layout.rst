@@ -324,13 +324,15 @@ which is how the few units that differ are set.
        a connected pin (1,919 in the table, which fell to 33 once snapped).
        The one unit that had routed clean before, the completer, had its
        macros at this offset by chance.
-   * - ``PRE_GLOBAL_ROUTE_TCL``
-     - ``syn/pnr/macro_pins.tcl``
+   * - ``PRE_GLOBAL_ROUTE_TCL``, ``MACRO_PIN_FENCE``
+     - ``syn/pnr/macro_pins.tcl``, ``all``
      - Puts an M5 blockage as wide as a supply strap (0.12 um) over the pin
-       column of every macro mirrored in x, unless a strap of the grid
-       already lies there. See the note on pin access below. Of the units
-       that passed before it was added, only the requester build's link
-       interface was laid out again.
+       column of every macro, unless a strap of the grid already lies there.
+       With ``mirrored`` only the columns of macros mirrored in x get one,
+       which is what the attempts and constraint runs below used. See the
+       note on pin access below. Of the units that passed before the fence
+       was added, only the requester build's link interface was laid out
+       again.
    * - ``PLACE_DENSITY``, ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``
      - 0.60, 0.50 for ``atl_rob``, ``atl_ort`` and ``atl_ingress``, 1 site
      - The stock density for ASAP7, lower where the macros crowd the
@@ -384,8 +386,11 @@ macro. On a mirrored macro it reaches 84 nm into the macro, across the 76 nm
 gap to the obstruction and over the ends of the stubs. The other mirrored
 macros routed clean because a supply strap of the M5 grid lay over their
 pin columns, so their wires left the pins on M4 and went up outside. The
-fence gives every mirrored column that condition. The channel width, the
-layer range and the layer adjustment of global routing were left alone,
+fence gives every mirrored column that condition. With the mirrored columns
+fenced, the reorder buffer still left 26 violations on M5 and V4 between
+the vias of neighbouring pins at columns on the left side, so now every
+column is fenced, and every pin is reached on M4 first. The channel width,
+the layer range and the layer adjustment of global routing were left alone,
 since nothing pointed at capacity.
 
 Tuning runs
@@ -433,8 +438,8 @@ count as attempts. They showed these effects.
      - Global and detailed routing of the saved placement, with five of its
        seven mirrored columns fenced (two lay under straps), ended with no
        violation, where the same placement had left 218 (3 min 36 s).
-   * - M5 fence on the reorder buffer (requester build, current RTL, with
-       the settings above)
+   * - M5 fence over the mirrored columns of the reorder buffer (requester
+       build, current RTL)
      - 25 mirrored columns fenced (one lay under a strap). Detailed routing
        fell from 19,933 violations to 12 at its best iteration and ended
        with 26, against about 4,000 before, so the layout was not
@@ -444,6 +449,18 @@ count as attempts. They showed these effects.
        -4.2 ps at the slow corner (``local_free_q[27]``) and hold -68.9 ps
        at the fast corner on ``alloc.rsv_avail``, an output fed from flops
        with 20 % of the period on its side (12 min 34 s).
+   * - M5 fence over every column, routed on the placement of the
+       ingress's first attempt (requester build, current RTL)
+     - 24 columns fenced (three lay under straps). Detailed routing started
+       from 1,666 violations instead of 2,962 and ended with none, in under
+       a minute.
+   * - M5 fence over every column of the reorder buffer (requester build,
+       current RTL, with the settings above)
+     - 47 columns fenced (three lay under straps). Routed clean, every net
+       routed. Setup +3.9 ps and +48.1 ps, hold +16.5 ps and -69.1 ps
+       (``alloc.rsv_avail[1]``) at the slow and fast corner, 211,730 cells
+       on 107,316 um² (7 min 5 s). This is the first layout of the reorder
+       buffer that routed.
 
 Results
 -------
