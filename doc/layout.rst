@@ -868,11 +868,12 @@ The reorder buffer did not route in its attempts. In both builds and at
 both densities the router was left with about 4,000 violations at the pin
 columns of its 50 macros, nearly all of them spacing to the macros' own M4
 obstruction next to the pins, and the count had stopped falling. That was
-the fault of pin access at mirrored macros described above, and with the M5
-fence the tuning run on the same netlist ended with 26 violations away from
-the macros. After global routing and its repair, with estimated parasitics,
-setup was met in the attempts (+0.4 ps requester, +0.5 ps bridge) and hold
-was not (-79.5 ps and -138.4 ps).
+the fault of pin access described above. With the mirrored columns fenced
+a tuning run on the same netlist ended with 26 violations, and with every
+column fenced it routed clean and met setup at both corners, missing hold
+at the fast corner by 69.1 ps. After global routing and its repair, with
+estimated parasitics, setup was met in the attempts (+0.4 ps requester,
++0.5 ps bridge) and hold was not (-79.5 ps and -138.4 ps).
 
 The misses that remain after routing clean are all of one kind. An output
 fed from flops, with a small share of the period on its side, needs the
@@ -921,8 +922,12 @@ with 0.9 ps of setup) and 60.6 ps (bridge) on ``hl_tx.dest``. The bridge
 build's table routes clean at its second attempt and misses hold at the fast
 corner by 36.5 ps on ``tagstate.live``. These are the last attempts of
 these units on this RTL. The reorder buffer has had no attempt with the
-fence. Its tuning run in the requester build ended with 26 violations, and
-no attempt of the bridge build's reorder buffer was made with the fence.
+fence, because its RTL is changing. In the requester build its tuning run
+with every pin column fenced routed clean and missed hold at the fast corner
+by 69.1 ps on ``alloc.rsv_avail``. The bridge build's reorder buffer was not
+laid out with the fence. The attempts and constraint runs with the fence
+used it on the mirrored columns only, and none of them was run again with
+every column fenced, which is now the setting.
 
 No layout at reduced sizes was run. It needs an option of the synthesis
 flow to override the parameters of one unit, which does not exist yet. The
