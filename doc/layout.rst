@@ -469,8 +469,8 @@ The figures below come from the first attempt of each unit on the current
 RTL, made with ``make layout_<build>_<unit>`` and read by ``make pnr_table``,
 except where the last column names a later layout. The other second
 attempts are listed under Attempts. Slacks are the worst end at each corner
-after extraction of the routed layout, in ps. A layout that ended before its sign-off reports has no
-figures, and the last column says where it ended.
+after extraction of the routed layout, in ps. A layout that ended before its
+sign-off reports has no figures, and the last column says where it ended.
 
 .. list-table::
    :header-rows: 1
@@ -704,7 +704,8 @@ Every attempt below was made on the current RTL, from the same unit
 netlists. The first attempts used the settings of their time, before the
 padding splits and the M5 fence. Most second attempts changed the settings
 of one unit on the command line of the layout target, as listed, and the
-later ones ran on the settings above. The constraint runs of the link
+later ones ran on the settings above, except that the fence covered the
+mirrored columns only. The constraint runs of the link
 interface and the completer (bridge build) prove the padding splits on
 these netlists. The RTL of both units is changing, so they do not count as
 attempts, and both units will be laid out again on their new netlists.
@@ -875,13 +876,14 @@ at the fast corner by 69.1 ps. After global routing and its repair, with
 estimated parasitics, setup was met in the attempts (+0.4 ps requester,
 +0.5 ps bridge) and hold was not (-79.5 ps and -138.4 ps).
 
-The misses that remain after routing clean are all of one kind. An output
-fed from flops, with a small share of the period on its side, needs the
-padding for the latency spread of ``clk_ports`` and has no setup room for
-it. These are ``hl_tx.dest``, ``hl_alloc.dest`` (10 %) and ``tx.req_tag``
+The misses that remain after routing clean are nearly all of one kind. An
+output fed from flops, with a small share of the period on its side, needs
+the padding for the latency spread of ``clk_ports`` and has no setup room
+for it. These are ``hl_tx.dest``, ``hl_alloc.dest`` (10 %) and ``tx.req_tag``
 (15 %) of the ingress, ``tagstate.live`` (20 %) of the table in the bridge
-build and ``alloc.rsv_avail`` (20 %) of the reorder buffer. Their receivers
-were not laid out again here, so their splits were left as they were. In
+build and ``alloc.rsv_avail`` (20 %) of the reorder buffer. Widening one of
+these splits takes time from the receiving unit, whose layout would then
+have to be made again, so they were left as they were. In
 synthesis the chains behind ``tagstate.live`` and ``alloc.rsv_avail`` have
 about 1,000 ps and 1,400 ps to spare, ``tx.req_tag`` 320 to 820 ps and
 ``hl_alloc.dest`` 430 to 540 ps, so these can be widened as the link
