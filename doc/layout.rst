@@ -461,6 +461,13 @@ count as attempts. They showed these effects.
        (``alloc.rsv_avail[1]``) at the slow and fast corner, 211,730 cells
        on 107,316 um² (7 min 5 s). This is the first layout of the reorder
        buffer that routed.
+   * - M5 fence over every column of the reorder buffer (bridge build,
+       current RTL, with the settings above)
+     - 49 columns fenced (one lay under a strap). Routed clean, every net
+       routed. Setup +25.2 ps and +40.4 ps, hold -17.1 ps (a macro's
+       ``wdata_in`` in ``u_rd.u_data``) and -112.1 ps
+       (``alloc.rsv_avail[2]``) at the slow and fast corner, 213,515 cells
+       on 107,351 um² (8 min 19 s).
 
 Results
 -------
@@ -926,8 +933,9 @@ corner by 36.5 ps on ``tagstate.live``. These are the last attempts of
 these units on this RTL. The reorder buffer has had no attempt with the
 fence, because its RTL is changing. In the requester build its tuning run
 with every pin column fenced routed clean and missed hold at the fast corner
-by 69.1 ps on ``alloc.rsv_avail``. The bridge build's reorder buffer was not
-laid out with the fence. The attempts and constraint runs with the fence
+by 69.1 ps on ``alloc.rsv_avail``. In the bridge build the same tuning run
+routed clean and missed hold by 17.1 ps at the slow corner (into a macro)
+and 112.1 ps at the fast corner (``alloc.rsv_avail``). The attempts and constraint runs with the fence
 used it on the mirrored columns only, and none of them was run again with
 every column fenced, which is now the setting.
 
