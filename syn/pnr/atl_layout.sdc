@@ -51,7 +51,9 @@ set block_ports {
 #             period did not leave room for)
 # The shares fit the crossings of both builds as make synth times them, in
 # steps of 5% where they can, and leave every path through a unit at least
-# its own delay between the unit's input and output delays.
+# its own delay between the unit's input and output delays. The padding
+# shares, and req_data.ready that pays for the completer's, come from the
+# layouts that missed hold on them.
 set uneven_splits {
   {atl_completer cpl_data.beats_m1      atl_link      cpl_data.beats_m1      22 padding}
   {atl_completer cpl_data.sop           atl_link      cpl_data.sop           22 padding}
