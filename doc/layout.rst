@@ -209,8 +209,51 @@ units pass them on to a ready in the same cycle.
 The virtual clock has one latency for both corners, from the soonest
 arrival of the unit's tree at the fast corner to the latest at the slow one,
 so the port checks are the harder ones at both corners. A path from an input
-into a register therefore needs up to that spread (180 to 470 ps in the
-bridge build's link interface) as min delay, which hold repair adds.
+into a register therefore needs up to that spread as min delay, which hold
+repair adds, and so does a path from a register to an output. In the bridge
+build the spread is about 150 to 370 ps in the link interface and 190 to
+370 ps in the completer, while the tree of either unit spans only 100 ps
+and 40 ps at one corner.
+
+We would rather have the virtual clock follow the tree at each corner on its
+own, but the timer can only do that with a timing mode for each corner, and
+the stock flow times both corners in one mode. A latency given separately
+for min and max on ``clk_ports`` does not help either, because the timer
+applies a source latency by early and late arrival alone: setup at an output
+still took the soonest arrival and hold the latest. So the spread stays, and
+a crossing that leaves a unit's outputs little of the period must leave room
+for the padding too. A flop feeding such an output needs about the spread
+less its clock-to-output delay as padding at the fast corner, and the hold
+buffers that make it up are about 2.5 times slower at the slow corner, where
+they count against setup. These crossings have the reason ``padding`` in the
+constraint file, and their shares come from the layouts that failed on them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Crossing
+     - Driver's share
+     - Figures it was set from (layouts with 15 % and 30 %)
+   * - ``inb.hdr``, link interface to completer
+     - 25 % (was 15 %)
+     - Link interface: hold -83.6 ps at the fast corner with setup +11 ps
+       at the slow one, so 84 ps of padding at the fast corner (about 210 ps
+       at the slow one) did not fit. Completer: the worst path from
+       ``inb.hdr`` into a register had +366 ps, and 300 ps of it went to the
+       link interface.
+   * - ``cpl_data.sop``, ``cpl_data.valid``, ``cpl_data.beats_m1``,
+       completer to link interface
+     - 22 % (was 15 %)
+     - Completer: hold -42.4 ps at the fast corner with setup +20 ps at the
+       slow one. Link interface: the path from ``cpl_data.beats_m1`` through
+       to ``req_data.ready`` had +24 ps, so the 210 ps that the completer
+       gained had to come from ``req_data.ready``.
+   * - ``req_data.ready``, link interface to ingress
+     - 37 % (was 30 %)
+     - Keeps the link interface's paths from ``cpl_data`` to
+       ``req_data.ready`` at their margin. The ingress had +300 ps on its path
+       from ``tx_data.ready`` to ``tx.req_send`` after the clock tree, of
+       which it gives 210 ps.
 
 The constraint file has one timing exception. A path straight through a
 unit, from an input to an output, is checked against the period less its
@@ -281,6 +324,15 @@ which is how the few units that differ are set.
        a connected pin (1,919 in the table, which fell to 33 once snapped).
        The one unit that had routed clean before, the completer, had its
        macros at this offset by chance.
+   * - ``PRE_GLOBAL_ROUTE_TCL``, ``MACRO_PIN_FENCE``
+     - ``syn/pnr/macro_pins.tcl``, ``all``
+     - Puts an M5 blockage as wide as a supply strap (0.12 um) over the pin
+       column of every macro, unless a strap of the grid already lies there.
+       With ``mirrored`` only the columns of macros mirrored in x get one,
+       which is what the attempts and constraint runs below used. See the
+       note on pin access below. Of the units that passed before the fence
+       was added, only the requester build's link interface was laid out
+       again.
    * - ``PLACE_DENSITY``, ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT``
      - 0.60, 0.50 for ``atl_rob``, ``atl_ort`` and ``atl_ingress``, 1 site
      - The stock density for ASAP7, lower where the macros crowd the
@@ -292,9 +344,11 @@ which is how the few units that differ are set.
      - Global placement swells the cells of crowded areas until the busiest
        1 % of the routing grid is at 70 % of its capacity.
    * - ``HOLD_SLACK_MARGIN``
-     - 0, 20 ps for ``atl_ort``
+     - 0, 20 ps for ``atl_ort`` and ``atl_link``
      - The table missed hold at the fast corner by 1.8 ps on its first
-       attempt, and passed with repair aiming 20 ps past.
+       attempt, and passed with repair aiming 20 ps past. The bridge build's
+       link interface lost 4.8 ps after routing on ``inb.data`` and passed
+       with the same margin.
    * - ``POST_CTS_TCL``
      - ``syn/pnr/hold.tcl``
      - Repairs hold after the clock tree with up to 60 % more cells as
@@ -310,13 +364,43 @@ which is how the few units that differ are set.
      - 4
      - Three layouts run side by side on a shared machine.
 
+Pin access at the macros
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The router's violations in the ingress all sat at macro pin columns, most
+of them at two of its seven macros mirrored in x (``MY``, pins on the right
+side). Of the 218 left by its first attempt (requester build), 200 were on
+M4 and M5 within 0.1 um of the columns of ``u_tx`` row 2 column 0 and row 0
+column 1:
+end-of-line spacing and keep-out to the macro's own M4 obstruction, and
+shorts and spacing to its VDD and VSS stubs. The other 18 were cut and
+end-of-line spacing between vias at the columns of two macros in ``R0``. The
+channels in front of the failing columns were no more crowded than the
+others.
+
+The routed nets show the cause. Where an M5 track crosses a pin column
+(the grid snap puts one 1 nm inside the column), the router drops its via
+onto the pin and adds an M4 patch from 61 to 11 nm to the left of it, to
+meet the minimum area. On a macro in ``R0`` that patch lies outside the
+macro. On a mirrored macro it reaches 84 nm into the macro, across the 76 nm
+gap to the obstruction and over the ends of the stubs. The other mirrored
+macros routed clean because a supply strap of the M5 grid lay over their
+pin columns, so their wires left the pins on M4 and went up outside. The
+fence gives every mirrored column that condition. With the mirrored columns
+fenced, the reorder buffer still left 26 violations on M5 and V4 between
+the vias of neighbouring pins at columns on the left side, so now every
+column is fenced, and every pin is reached on M4 first. The channel width,
+the layer range and the layer adjustment of global routing were left alone,
+since nothing pointed at capacity.
+
 Tuning runs
 -----------
 
 The settings above were found on layouts of the requester build and of the
 bridge build's link interface and completer from netlists of the RTL before
-its last changes. Those runs tuned the floorplans and do not count as
-attempts. They showed these effects.
+its last changes, and the M5 fence on routing trials and on the reorder
+buffer, whose RTL is changing. Those runs tuned the floorplans and do not
+count as attempts. They showed these effects.
 
 .. list-table::
    :header-rows: 1
@@ -349,15 +433,51 @@ attempts. They showed these effects.
      - A die sized by its cells at 30 %. A write enable of the bridge
        build's receive queue that drove 588 macro pins from one buffer
        (setup -1,516 ps) became a tree and met setup.
+   * - M5 fence, routed on the placement of the ingress's first attempt
+       (requester build, current RTL)
+     - Global and detailed routing of the saved placement, with five of its
+       seven mirrored columns fenced (two lay under straps), ended with no
+       violation, where the same placement had left 218 (3 min 36 s).
+   * - M5 fence over the mirrored columns of the reorder buffer (requester
+       build, current RTL)
+     - 25 mirrored columns fenced (one lay under a strap). Detailed routing
+       fell from 19,933 violations to 12 at its best iteration and ended
+       with 26, against about 4,000 before, so the layout was not
+       extracted. The 26 are end-of-line and cut spacing between signal
+       wires on M5 and V4, none of them at a macro's obstruction or stubs.
+       With placement estimates on the globally routed layout, setup was
+       -4.2 ps at the slow corner (``local_free_q[27]``) and hold -68.9 ps
+       at the fast corner on ``alloc.rsv_avail``, an output fed from flops
+       with 20 % of the period on its side (12 min 34 s).
+   * - M5 fence over every column, routed on the placement of the
+       ingress's first attempt (requester build, current RTL)
+     - 24 columns fenced (three lay under straps). Detailed routing started
+       from 1,666 violations instead of 2,962 and ended with none, in under
+       a minute.
+   * - M5 fence over every column of the reorder buffer (requester build,
+       current RTL, with the settings above)
+     - 47 columns fenced (three lay under straps). Routed clean, every net
+       routed. Setup +3.9 ps and +48.1 ps, hold +16.5 ps and -69.1 ps
+       (``alloc.rsv_avail[1]``) at the slow and fast corner, 211,730 cells
+       on 107,316 um² (7 min 5 s). This is the first layout of the reorder
+       buffer that routed.
+   * - M5 fence over every column of the reorder buffer (bridge build,
+       current RTL, with the settings above)
+     - 49 columns fenced (one lay under a strap). Routed clean, every net
+       routed. Setup +25.2 ps and +40.4 ps, hold -17.1 ps (a macro's
+       ``wdata_in`` in ``u_rd.u_data``) and -112.1 ps
+       (``alloc.rsv_avail[2]``) at the slow and fast corner, 213,515 cells
+       on 107,351 um² (8 min 19 s).
 
 Results
 -------
 
-All figures below come from the first attempt of each unit on the current
-RTL, made with ``make layout_<build>_<unit>`` and read by ``make pnr_table``.
-Slacks are the worst end at each corner after extraction of the routed
-layout, in ps. A layout that ended before its sign-off reports has no
-figures, and the last column says where it ended.
+The figures below come from the first attempt of each unit on the current
+RTL, made with ``make layout_<build>_<unit>`` and read by ``make pnr_table``,
+except where the last column names a later layout. The other second
+attempts are listed under Attempts. Slacks are the worst end at each corner
+after extraction of the routed layout, in ps. A layout that ended before its
+sign-off reports has no figures, and the last column says where it ended.
 
 .. list-table::
    :header-rows: 1
@@ -376,16 +496,17 @@ figures, and the last column says where it ended.
      - Result
    * - ``atl_ingress``
      - requester
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - 218
-     - none
-     - detailed routing left 218 violations, not extracted
+     - 38,877
+     - 27
+     - 25,308
+     - -0.9
+     - 0.0
+     - +106.7
+     - -69.3
+     - 0
+     - 0
+     - fails setup at WC and hold at BC
+       (``hl_tx.dest``), attempt 2
    * - ``atl_ort``
      - requester
      - 65,743
@@ -472,28 +593,30 @@ figures, and the last column says where it ended.
      - pass
    * - ``atl_ingress``
      - bridge
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - 25
-     - none
-     - detailed routing left 25 violations, not extracted
+     - 37,313
+     - 27
+     - 25,239
+     - +9.4
+     - 0.0
+     - +100.8
+     - -60.6
+     - 0
+     - 0
+     - fails hold at BC (``hl_tx.dest``),
+       attempt 2
    * - ``atl_ort``
      - bridge
-     - 65,058
+     - 69,697
      - 12
-     - 30,272
-     - +41.1
-     - -16.5
-     - +309.3
-     - +3.6
-     - 2
+     - 30,385
+     - +7.4
+     - +31.9
+     - +273.9
+     - -36.5
      - 0
-     - fails hold at WC, router DRC violations
+     - 0
+     - fails hold at BC (``tagstate.live``),
+       attempt 2
    * - ``atl_timeout``
      - bridge
      - 90,928
@@ -544,16 +667,17 @@ figures, and the last column says where it ended.
      - stopped in detailed routing with 4,543 violations
    * - ``atl_link``
      - bridge
-     - 62,448
+     - 61,348
      - 54
-     - 28,696
-     - +3.9
-     - +17.8
-     - +79.7
-     - -46.6
+     - 28,705
+     - +12.4
+     - +21.4
+     - +89.9
+     - +16.6
      - 0
      - 0
-     - fails hold at BC
+     - pass, on the constraints and
+       settings now in force (constraint run)
    * - ``atl_regs``
      - bridge
      - 12,803
@@ -568,24 +692,30 @@ figures, and the last column says where it ended.
      - pass
    * - ``atl_completer``
      - bridge
-     - 143,102
+     - 144,058
      - 10
-     - 43,245
-     - -2.2
-     - +43.4
-     - +72.1
-     - -61.2
+     - 43,256
+     - +23.4
+     - +52.9
+     - +85.8
+     - +10.2
      - 0
      - 0
-     - fails setup at WC, hold at BC
+     - pass, on the constraints and
+       settings now in force (constraint run)
 
 Attempts
 --------
 
 Every attempt below was made on the current RTL, from the same unit
-netlists. The first attempt of every unit used the settings above. The
-second attempts so far changed the settings of one unit on the command line
-of the layout target, as listed.
+netlists. The first attempts used the settings of their time, before the
+padding splits and the M5 fence. Most second attempts changed the settings
+of one unit on the command line of the layout target, as listed, and the
+later ones ran on the settings above, except that the fence covered the
+mirrored columns only. The constraint runs of the link
+interface and the completer (bridge build) prove the padding splits on
+these netlists. The RTL of both units is changing, so they do not count as
+attempts, and both units will be laid out again on their new netlists.
 
 .. list-table::
    :header-rows: 1
@@ -676,17 +806,97 @@ of the layout target, as listed.
      - detailed routing ended with 1,000 violations (392 at its best
        iteration), so the layout was not extracted. After global routing:
        setup -14.4 ps, hold -165.6 ps
+   * - ``atl_ort``, bridge
+     - 2
+     - ``HOLD_SLACK_MARGIN_atl_ort=20`` (now in the settings), M5 fence over
+       the mirrored pin columns, the splits now in force
+     - routed clean, every net routed. Setup +7.4 ps and +273.9 ps, hold
+       +31.9 ps and -36.5 ps (``tagstate.live[425]``) at the slow and fast
+       corner. The worst setup end is ``tagstate.quarantined[175]``, so the
+       table's side of that crossing (20 %) had no room left for the padding
+       (8 min 50 s)
+   * - ``atl_link``, requester
+     - 2
+     - the settings above (``HOLD_SLACK_MARGIN_atl_link=20``, the M5 fence,
+       ``req_data.ready`` at 37 %), to check that it still passes
+     - pass: setup +167.3 ps and +377.4 ps, hold +20.0 ps and +18.0 ps, no
+       DRC violation, every net routed (1 min 53 s)
+   * - ``atl_ingress``, requester
+     - 1, repeated
+     - as attempt 1, for the router's DRC report
+     - the same 218 violations as attempt 1 (2 min 42 s)
+   * - ``atl_ingress``, requester
+     - 2
+     - M5 fence over the mirrored pin columns, the splits now in force
+     - routed clean, every net routed. Setup -0.9 ps at the slow corner
+       (``hl_tx.dest[9]``) and +106.7 ps at the fast one, hold 0.0 ps and
+       -69.3 ps (``hl_tx.dest[3]``). Hold also fails at the fast corner on
+       ``hl_alloc.dest``, ``tx.req_tag``, ``tx_data.beats_m1`` and a few bits
+       of ``tx_data.hdr`` and ``tx_hdr.hdr`` (4 min 20 s)
+   * - ``atl_ingress``, bridge
+     - 2
+     - as the requester's attempt 2
+     - routed clean, every net routed. Setup +9.4 ps and +100.8 ps, hold
+       0.0 ps and -60.6 ps (``hl_tx.dest[0]``) at the slow and fast corner
+       (4 min 0 s)
+   * - ``atl_link``, bridge
+     - constraint run 1
+     - as attempt 1, repeated
+     - routed clean. Setup +6.1 ps and +89.9 ps, hold +13.1 ps and -83.6 ps
+       (``inb.hdr[4]``) at the slow and fast corner (7 min 28 s)
+   * - ``atl_link``, bridge
+     - constraint run 2
+     - the splits now in force
+     - routed clean. Setup +4.3 ps and +78.3 ps, hold +14.9 ps and -4.8 ps
+       (``inb.data[139]``, an even crossing). ``inb.hdr`` now had +12.3 ps
+       of hold and +167.7 ps of setup (3 min 18 s)
+   * - ``atl_link``, bridge
+     - constraint run 3
+     - the splits now in force, ``HOLD_SLACK_MARGIN_atl_link=20``
+     - pass: setup +12.4 ps and +89.9 ps, hold +21.4 ps and +16.6 ps, no
+       DRC violation, every net routed (4 min 22 s)
+   * - ``atl_completer``, bridge
+     - constraint run 1
+     - as attempt 1, repeated
+     - routed clean. Setup +14.2 ps and +83.3 ps, hold +45.0 ps and
+       -42.4 ps (``cpl_data.beats_m1[1]``) (13 min 39 s)
+   * - ``atl_completer``, bridge
+     - constraint run 2
+     - the splits now in force
+     - detailed routing left 33 violations at the pin column of one mirrored
+       macro (``u_ctx`` row 0 column 0), so the layout was not extracted
+       (8 min 14 s)
+   * - ``atl_completer``, bridge
+     - constraint run 3
+     - the splits now in force, M5 fence over the mirrored pin columns
+     - pass: setup +23.4 ps and +85.8 ps, hold +52.9 ps and +10.2 ps, no
+       DRC violation, every net routed (6 min 38 s)
 
-The reorder buffer is the unit that does not route. In both builds and at
+The reorder buffer did not route in its attempts. In both builds and at
 both densities the router was left with about 4,000 violations at the pin
 columns of its 50 macros, nearly all of them spacing to the macros' own M4
-obstruction next to the pins, and the count had stopped falling. After
-global routing and its repair, with estimated parasitics, setup was met
-(+0.4 ps requester, +0.5 ps bridge) and hold was not (-79.5 ps and
--138.4 ps). A layout at reduced sizes, with the reorder
-buffer's own parameters overridden at synthesis, is the next step, and needs
-an option of the synthesis flow to override a unit's parameters that does
-not exist yet.
+obstruction next to the pins, and the count had stopped falling. That was
+the fault of pin access described above. With the mirrored columns fenced
+a tuning run on the same netlist ended with 26 violations, and with every
+column fenced it routed clean and met setup at both corners, missing hold
+at the fast corner by 69.1 ps. After global routing and its repair, with
+estimated parasitics, setup was met in the attempts (+0.4 ps requester,
++0.5 ps bridge) and hold was not (-79.5 ps and -138.4 ps).
+
+The misses that remain after routing clean are nearly all of one kind. An
+output fed from flops, with a small share of the period on its side, needs
+the padding for the latency spread of ``clk_ports`` and has no setup room
+for it. These are ``hl_tx.dest``, ``hl_alloc.dest`` (10 %) and ``tx.req_tag``
+(15 %) of the ingress, ``tagstate.live`` (20 %) of the table in the bridge
+build and ``alloc.rsv_avail`` (20 %) of the reorder buffer. Widening one of
+these splits takes time from the receiving unit, whose layout would then
+have to be made again, so they were left as they were. In
+synthesis the chains behind ``tagstate.live`` and ``alloc.rsv_avail`` have
+about 1,000 ps and 1,400 ps to spare, ``tx.req_tag`` 320 to 820 ps and
+``hl_alloc.dest`` 430 to 540 ps, so these can be widened as the link
+interface's and the completer's were. ``hl_tx.dest`` in the bridge build
+starts a chain of seven units with 168 ps to spare, which leaves nothing to
+move.
 
 Routed netlist test
 -------------------
@@ -707,33 +917,44 @@ netlist of every unit: the reorder buffer did not route in either build.
 What was run and what was not
 -----------------------------
 
-Every unit of both builds was laid out at full size on the current RTL, and
-the table (requester), the completer, the link interface (bridge) and the
-reorder buffer (requester) a second time. These pass: the health manager,
-the timeout engine, the registers and the response matcher of both builds,
-the link interface of the requester build, and the table of the requester
-build at its second attempt, whose hold margin of 20 ps is now its setting.
-No build passes as a whole. The reorder buffer does not route in either
-build, and the ingress leaves detailed routing with violations at its macro
-pin columns in both. The completer and the bridge build's link interface
-miss hold at the fast corner after two attempts, each on an output that has
-15 % of the period for its side, so repair cannot pad it. The bridge build's
-table was left with two router violations and a hold miss of 16.5 ps at the
-slow corner on its first attempt.
+Every unit of both builds was laid out at full size on the current RTL.
+These pass: the health manager, the timeout engine, the registers and the
+response matcher of both builds, the link interface of the requester build
+(again on the settings now in force), and the table of the requester build
+at its second attempt. The link interface and the completer of the bridge
+build pass on the padding splits and the M5 fence, in constraint runs on
+the same netlists, and will be laid out again on their new RTL.
+
+No build passes as a whole. The ingress routes clean in both builds at its
+second attempt, and misses hold at the fast corner by 69.3 ps (requester,
+with 0.9 ps of setup) and 60.6 ps (bridge) on ``hl_tx.dest``. The bridge
+build's table routes clean at its second attempt and misses hold at the fast
+corner by 36.5 ps on ``tagstate.live``. These are the last attempts of
+these units on this RTL. The reorder buffer has had no attempt with the
+fence, because its RTL is changing. In the requester build its tuning run
+with every pin column fenced routed clean and missed hold at the fast corner
+by 69.1 ps on ``alloc.rsv_avail``. In the bridge build the same tuning run
+routed clean and missed hold by 17.1 ps at the slow corner (into a macro)
+and 112.1 ps at the fast corner (``alloc.rsv_avail``). The attempts and constraint runs with the fence
+used it on the mirrored columns only, and none of them was run again with
+every column fenced, which is now the setting.
 
 No layout at reduced sizes was run. It needs an option of the synthesis
 flow to override the parameters of one unit, which does not exist yet. The
-second attempts of the reorder buffer (bridge), the ingress (both builds)
-and the table (bridge) were not run.
+units that passed before the fence and the padding splits (the health
+manager, the timeout engine, the registers, the response matcher, and the
+requester build's table) were not laid out again with them.
 
 The routed netlist test was not run, because no build has a routed netlist
 of every unit.
 
-The layout constraints were checked on the final netlists of both builds:
-the output and input delays of all 8,163 crossings of the requester build
-and 9,886 of the bridge build add up to the period. That check first found
-one short crossing (``alloc.tag`` from the ingress to the table, 150 ps
-short), whose split was added before the table was laid out.
+The layout constraints were checked again after the padding splits, on the
+netlists of the current RTL: the output and input delays of all 8,163
+crossings of the requester build and 9,862 of the bridge build add up to
+the period. For the units not laid out again, the check read the port
+delays that the timer held at the first step of the flow. An earlier run
+of the check found one short crossing (``alloc.tag`` from the ingress to the
+table, 150 ps short), whose split was added before the table was laid out.
 
 Note that the layouts keep every intermediate step of the flow, several GB
 per large unit, so ``build/pnr`` of both builds takes about 20 GB.

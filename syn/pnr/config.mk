@@ -67,6 +67,14 @@ export MACRO_PLACE_HALO = $(call unit_setting,MACRO_PLACE_HALO,10 4)
 export MACRO_ROWS_HALO_X = $(call unit_setting,MACRO_ROWS_HALO_X,10)
 export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_grid.tcl
 
+# The router left violations at the pin columns of mirrored macros in the
+# ingress, the reorder buffer and the completer, and a few between the vias
+# of neighbouring pins on the other side in the reorder buffer. Every pin
+# column gets an M5 fence before routing (see macro_pins.tcl), and a unit
+# can take MACRO_PIN_FENCE_<unit> = mirrored to fence the mirrored ones only.
+export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)macro_pins.tcl
+export MACRO_PIN_FENCE = $(call unit_setting,MACRO_PIN_FENCE,all)
+
 # Placement
 export PLACE_DENSITY = $(call unit_setting,PLACE_DENSITY,0.60)
 export CELL_PAD_IN_SITES_GLOBAL_PLACEMENT = $(call unit_setting,CELL_PAD_IN_SITES_GLOBAL_PLACEMENT,1)
@@ -77,6 +85,10 @@ export GLOBAL_PLACEMENT_ARGS = $(call unit_setting,GLOBAL_PLACEMENT_ARGS,-routab
 # The table met hold at the fast corner by 1.8 ps too little on its
 # tagstate outputs with no margin, and passes with repair aiming 20 ps past.
 HOLD_SLACK_MARGIN_atl_ort = 20
+
+# The bridge build's link interface lost 4.8 ps of hold after routing on
+# inb.data, an even crossing, and passed with the same 20 ps.
+HOLD_SLACK_MARGIN_atl_link = 20
 export HOLD_SLACK_MARGIN = $(call unit_setting,HOLD_SLACK_MARGIN,0)
 export POST_CTS_TCL = $(PNR_DIR)hold.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl
