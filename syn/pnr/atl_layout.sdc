@@ -48,7 +48,9 @@ set block_ports {
 #             padding that hold repair adds behind them, because clk_ports
 #             spans both corners (some 200 ps at the slow corner in the
 #             bridge build's completer and link interface, which 15% of the
-#             period did not leave room for)
+#             period did not leave room for, and 60 to 110 ps at the fast
+#             corner behind the table's tag state, the reorder buffer's free
+#             slot count and the ingress's lookups and send tag)
 # The shares fit the crossings of both builds as make synth times them, in
 # steps of 5% where they can, and leave every path through a unit at least
 # its own delay between the unit's input and output delays. The padding
@@ -65,7 +67,7 @@ set uneven_splits {
   {atl_health    hcmd.rd_walk_busy      atl_regs      hcmd.rd_walk_busy      70 through}
   {atl_health    lookup0.state          atl_ingress   hl_map.state           80 through}
   {atl_health    lookup1.state          atl_ingress   hl_alloc.state         45 through}
-  {atl_health    lookup2.state          atl_ingress   hl_tx.state            40 through}
+  {atl_health    lookup2.state          atl_ingress   hl_tx.state            44 through}
   {atl_ingress   alloc.gen              atl_ort       alloc.gen              75 through}
   {atl_ingress   alloc.tag              atl_ort       alloc.tag              55 through}
   {atl_ingress   alloc.tag              atl_timeout   alloc.tag              55 through}
@@ -76,15 +78,15 @@ set uneven_splits {
   {atl_ingress   cpl.valid              atl_rob       cpl_local.valid        80 through}
   {atl_ingress   drain.marker_ready     atl_health    drain.marker_ready     65 through}
   {atl_ingress   evt                    atl_regs      evt_ingress            70 through}
-  {atl_ingress   hl_alloc.dest          atl_health    lookup1.dest           10 through}
+  {atl_ingress   hl_alloc.dest          atl_health    lookup1.dest           17 padding}
   {atl_ingress   hl_map.dest            atl_health    lookup0.dest           30 through}
-  {atl_ingress   hl_tx.dest             atl_health    lookup2.dest           10 through}
+  {atl_ingress   hl_tx.dest             atl_health    lookup2.dest           14 padding}
   {atl_ingress   rob.append_reserve     atl_rob       alloc.append_reserve   65 through}
   {atl_ingress   rob.append_token       atl_rob       alloc.append_token     80 through}
   {atl_ingress   rob.append_valid       atl_rob       alloc.append_valid     65 through}
   {atl_ingress   tx.req_abort           atl_ort       tx.req_abort           45 through}
   {atl_ingress   tx.req_send            atl_ort       tx.req_send            45 through}
-  {atl_ingress   tx.req_tag             atl_ort       tx.req_tag             15 receiver}
+  {atl_ingress   tx.req_tag             atl_ort       tx.req_tag             22 padding}
   {atl_ingress   tx.req_valid           atl_ort       tx.req_valid           45 through}
   {atl_ingress   tx_data.beats_m1       atl_link      req_data.beats_m1      15 through}
   {atl_ingress   tx_data.valid          atl_link      req_data.valid         65 through}
@@ -120,8 +122,8 @@ set uneven_splits {
   {atl_ort       rsp.verdict            atl_rsp_match rsp.verdict            70 through}
   {atl_ort       strike.strike_dest     atl_health    strike.strike_dest     65 through}
   {atl_ort       strike.strike_valid    atl_health    strike.strike_valid    80 through}
-  {atl_ort       tagstate.live          atl_timeout   tagstate.live          20 through}
-  {atl_ort       tagstate.quarantined   atl_timeout   tagstate.quarantined   20 through}
+  {atl_ort       tagstate.live          atl_timeout   tagstate.live          27 padding}
+  {atl_ort       tagstate.quarantined   atl_timeout   tagstate.quarantined   27 padding}
   {atl_ort       tx.discard             atl_ingress   tx.discard             65 through}
   {atl_ort       tx.grant               atl_ingress   tx.grant               60 through}
   {atl_regs      cfg                    atl_completer cfg                    15 receiver}
@@ -130,7 +132,7 @@ set uneven_splits {
   {atl_regs      hcmd.cmd_dest          atl_health    hcmd.cmd_dest          15 receiver}
   {atl_regs      hcmd.rd_dest           atl_health    hcmd.rd_dest           20 through}
   {atl_rob       alloc.local_valid      atl_ingress   rob.local_valid        30 through}
-  {atl_rob       alloc.rsv_avail        atl_ingress   rob.rsv_avail          20 through}
+  {atl_rob       alloc.rsv_avail        atl_ingress   rob.rsv_avail          27 padding}
   {atl_rob       ret.tag                atl_ort       ret.tag                25 receiver}
   {atl_rsp_match rsp.ctx_rd_tag         atl_ort       rsp.ctx_rd_tag         60 through}
   {atl_rsp_match rsp.evt_fits           atl_ort       rsp.evt_fits           45 through}
