@@ -41,22 +41,13 @@ module atl_link_rx #(
 
   // Queue entries hold only the fields that their reader uses, because a RAM
   // column that nothing reads is still built and then removed by synthesis.
-  // Both readers use the message fields, the matcher adds the status and the
-  // completer the request fields. Neither reads the destination.
+  // Both readers use the message fields and the type, the matcher adds the
+  // status and the completer the request fields. Neither reads the destination.
+  // The matcher reads no request field of a response, and no byte enables.
   typedef struct packed {
-    logic [MARKER_W-1:0]  marker;
-    logic [LEN_W-1:0]     len;
-    logic [NODE_W-1:0]    src;
-    logic [SESSION_W-1:0] session;
-    logic [GEN_W-1:0]     gen;
-    logic [HDR_TAG_W-1:0] tag;
-    msg_type_e            mtype;
-  } msg_fields_t;
-
-  // The matcher reads no request field of a response, and no byte enables
-  typedef struct packed {
-    rsp_status_e status;
-    msg_fields_t msg;
+    rsp_status_e     status;
+    atl_msg_fields_t msg;
+    msg_type_e       mtype;
   } rsp_fields_t;
 
   typedef struct packed {
@@ -70,7 +61,8 @@ module atl_link_rx #(
     logic [HDR_ADDR_W-1:0] addr;
     logic [PROT_W-1:0]     prot;
     logic [CLASS_W-1:0]    tclass;
-    msg_fields_t           msg;
+    atl_msg_fields_t       msg;
+    msg_type_e             mtype;
   } req_fields_t;
 
   typedef struct packed {
@@ -94,38 +86,17 @@ module atl_link_rx #(
     return beats_m1;
   endfunction
 
-  // Message fields from a whole header, and back into a header whose other
-  // fields are zero
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic msg_fields_t msg_fields_of(atl_hdr_t hdr);
-    msg_fields_t fields;
-    fields.marker  = hdr.marker;
-    fields.len     = hdr.len;
-    fields.src     = hdr.src;
-    fields.session = hdr.session;
-    fields.gen     = hdr.gen;
-    fields.tag     = hdr.tag;
-    fields.mtype   = hdr.mtype;
+  function automatic req_fields_t req_fields_of(atl_hdr_t hdr);
+    req_fields_t fields;
+    fields.addr   = hdr.addr;
+    fields.prot   = hdr.prot;
+    fields.tclass = hdr.tclass;
+    fields.msg    = unpack_msg_fields(hdr);
+    fields.mtype  = hdr.mtype;
     return fields;
   endfunction
-
-  function automatic req_fields_t req_fields_of(atl_hdr_t hdr);
-    return '{addr: hdr.addr, prot: hdr.prot, tclass: hdr.tclass, msg: msg_fields_of(hdr)};
-  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic atl_hdr_t hdr_of(msg_fields_t fields);
-    atl_hdr_t hdr;
-    hdr         = '0;
-    hdr.marker  = fields.marker;
-    hdr.len     = fields.len;
-    hdr.src     = fields.src;
-    hdr.session = fields.session;
-    hdr.gen     = fields.gen;
-    hdr.tag     = fields.tag;
-    hdr.mtype   = fields.mtype;
-    return hdr;
-  endfunction
 
   atl_hdr_t                data_hdr;
   atl_hdr_t                lane_hdr;
@@ -152,7 +123,11 @@ module atl_link_rx #(
   assign vc1_entry = '{
           sop: lk_rx_d_sop,
           eop: lk_rx_d_eop,
-          hdr: '{status: data_hdr.status, msg: msg_fields_of(data_hdr)},
+          hdr: '{
+              status: data_hdr.status,
+              msg: unpack_msg_fields(data_hdr),
+              mtype: data_hdr.mtype
+          },
           data: lk_rx_d_data
       };
 
@@ -175,17 +150,16 @@ module atl_link_rx #(
   );
 
   always_comb begin
-    rsp.hdr        = hdr_of(vc1_head.hdr.msg);
+    rsp.hdr        = pack_msg_fields(vc1_head.hdr.msg);
     rsp.hdr.status = vc1_head.hdr.status;
+    rsp.hdr.mtype  = vc1_head.hdr.mtype;
   end
 
   assign rsp.valid = vc1_valid;
   assign rsp.sop = vc1_head.sop;
   assign rsp.eop = vc1_head.eop;
   assign rsp.vc = 1'(VC_RSP);
-  assign rsp.beats_m1 = beats_m1_of(
-      vc1_head.hdr.msg.mtype, vc1_head.hdr.status, vc1_head.hdr.msg.len
-  );
+  assign rsp.beats_m1 = beats_m1_of(vc1_head.hdr.mtype, vc1_head.hdr.status, vc1_head.hdr.msg.len);
   assign rsp.data = vc1_head.data;
   assign rsp.be = '0;
   assign vc1_pop = vc1_valid & rsp.ready;
@@ -234,7 +208,8 @@ module atl_link_rx #(
     );
 
     always_comb begin
-      inb.hdr        = hdr_of(head.hdr.msg);
+      inb.hdr        = pack_msg_fields(head.hdr.msg);
+      inb.hdr.mtype  = head.hdr.mtype;
       inb.hdr.addr   = head.hdr.addr;
       inb.hdr.prot   = head.hdr.prot;
       inb.hdr.tclass = head.hdr.tclass;
@@ -244,7 +219,7 @@ module atl_link_rx #(
     assign inb.sop      = head.sop;
     assign inb.eop      = head.eop;
     assign inb.vc       = 1'(VC_REQ);
-    assign inb.beats_m1 = (head.hdr.msg.mtype == MSG_WR_REQ) ? head.hdr.msg.len : '0;
+    assign inb.beats_m1 = (head.hdr.mtype == MSG_WR_REQ) ? head.hdr.msg.len : '0;
     assign inb.data     = head.data;
     assign inb.be       = head.be;
     assign vc0_pop      = vc0_valid & inb.ready;

@@ -44,14 +44,9 @@ module atl_link_tx #(
   typedef struct packed {
     logic [HDR_ADDR_W-1:0] addr;
     logic [PROT_W-1:0]     prot;
-    logic [MARKER_W-1:0]   marker;
-    logic [LEN_W-1:0]      len;
     logic [CLASS_W-1:0]    tclass;
     logic [NODE_W-1:0]     dst;
-    logic [NODE_W-1:0]     src;
-    logic [SESSION_W-1:0]  session;
-    logic [GEN_W-1:0]      gen;
-    logic [HDR_TAG_W-1:0]  tag;
+    atl_msg_fields_t       msg;
     logic [MSG_TYPE_W-2:0] mtype;
   } req_fields_t;
 
@@ -64,17 +59,12 @@ module atl_link_tx #(
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic req_fields_t req_fields_of(atl_hdr_t hdr);
     req_fields_t fields;
-    fields.addr    = hdr.addr;
-    fields.prot    = hdr.prot;
-    fields.marker  = hdr.marker;
-    fields.len     = hdr.len;
-    fields.tclass  = hdr.tclass;
-    fields.dst     = hdr.dst;
-    fields.src     = hdr.src;
-    fields.session = hdr.session;
-    fields.gen     = hdr.gen;
-    fields.tag     = hdr.tag;
-    fields.mtype   = hdr.mtype[MSG_TYPE_W-2:0];
+    fields.addr   = hdr.addr;
+    fields.prot   = hdr.prot;
+    fields.tclass = hdr.tclass;
+    fields.dst    = hdr.dst;
+    fields.msg    = unpack_msg_fields(hdr);
+    fields.mtype  = hdr.mtype[MSG_TYPE_W-2:0];
     return fields;
   endfunction
 
@@ -85,18 +75,13 @@ module atl_link_tx #(
 
   function automatic atl_hdr_t hdr_of(req_fields_t req, rsp_fields_t rsp);
     atl_hdr_t hdr;
+    hdr          = pack_msg_fields(req.msg);
     hdr.addr     = req.addr;
     hdr.reserved = rsp.reserved;
     hdr.prot     = req.prot;
-    hdr.marker   = req.marker;
     hdr.status   = rsp.status;
-    hdr.len      = req.len;
     hdr.tclass   = req.tclass;
     hdr.dst      = req.dst;
-    hdr.src      = req.src;
-    hdr.session  = req.session;
-    hdr.gen      = req.gen;
-    hdr.tag      = req.tag;
     hdr.mtype    = msg_type_e'({rsp.response, req.mtype});
     return hdr;
   endfunction

@@ -77,6 +77,45 @@ package atl_pkg;
     msg_type_e                 mtype;     // 2:0
   } atl_hdr_t;
 
+  // Header fields kept by every unit that stores or rebuilds a header. Each
+  // unit keeps the type and the other fields it needs beside them, because a
+  // field that it only ever sets to a constant would become flops that
+  // synthesis ties off.
+  typedef struct packed {
+    logic [MARKER_W-1:0]  marker;
+    logic [LEN_W-1:0]     len;
+    logic [NODE_W-1:0]    src;
+    logic [SESSION_W-1:0] session;
+    logic [GEN_W-1:0]     gen;
+    logic [HDR_TAG_W-1:0] tag;
+  } atl_msg_fields_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic atl_msg_fields_t unpack_msg_fields(atl_hdr_t hdr);
+    atl_msg_fields_t fields;
+    fields.marker  = hdr.marker;
+    fields.len     = hdr.len;
+    fields.src     = hdr.src;
+    fields.session = hdr.session;
+    fields.gen     = hdr.gen;
+    fields.tag     = hdr.tag;
+    return fields;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The other header fields are zero
+  function automatic atl_hdr_t pack_msg_fields(atl_msg_fields_t fields);
+    atl_hdr_t hdr;
+    hdr         = '0;
+    hdr.marker  = fields.marker;
+    hdr.len     = fields.len;
+    hdr.src     = fields.src;
+    hdr.session = fields.session;
+    hdr.gen     = fields.gen;
+    hdr.tag     = fields.tag;
+    return hdr;
+  endfunction
+
   typedef enum logic {
     LANE_HDR  = 1'b0,
     LANE_DATA = 1'b1
