@@ -84,17 +84,12 @@ module atl_completer_tx #(
 
   // Header fields that a response can set. Responses leave the address, the
   // protection and the reserved field at zero, and every response type has
-  // its top bit set, so the output queue holds the rest.
+  // its top bit set, so stage 1 builds and the output queue holds the rest.
   typedef struct packed {
-    logic [MARKER_W-1:0]   marker;
     rsp_status_e           status;
-    logic [LEN_W-1:0]      len;
     logic [CLASS_W-1:0]    tclass;
     logic [NODE_W-1:0]     dst;
-    logic [NODE_W-1:0]     src;
-    logic [SESSION_W-1:0]  session;
-    logic [GEN_W-1:0]      gen;
-    logic [HDR_TAG_W-1:0]  tag;
+    atl_msg_fields_t       msg;
     logic [MSG_TYPE_W-2:0] mtype;
   } rsp_hdr_t;
 
@@ -107,36 +102,13 @@ module atl_completer_tx #(
     logic [STRB_W-1:0] be;
   } beat_t;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic rsp_hdr_t rsp_hdr_of(atl_hdr_t hdr);
-    rsp_hdr_t fields;
-    fields.marker  = hdr.marker;
-    fields.status  = hdr.status;
-    fields.len     = hdr.len;
-    fields.tclass  = hdr.tclass;
-    fields.dst     = hdr.dst;
-    fields.src     = hdr.src;
-    fields.session = hdr.session;
-    fields.gen     = hdr.gen;
-    fields.tag     = hdr.tag;
-    fields.mtype   = hdr.mtype[MSG_TYPE_W-2:0];
-    return fields;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   function automatic atl_hdr_t hdr_of(rsp_hdr_t fields);
     atl_hdr_t hdr;
-    hdr         = '0;
-    hdr.marker  = fields.marker;
-    hdr.status  = fields.status;
-    hdr.len     = fields.len;
-    hdr.tclass  = fields.tclass;
-    hdr.dst     = fields.dst;
-    hdr.src     = fields.src;
-    hdr.session = fields.session;
-    hdr.gen     = fields.gen;
-    hdr.tag     = fields.tag;
-    hdr.mtype   = msg_type_e'({1'b1, fields.mtype});
+    hdr        = pack_msg_fields(fields.msg);
+    hdr.status = fields.status;
+    hdr.tclass = fields.tclass;
+    hdr.dst    = fields.dst;
+    hdr.mtype  = msg_type_e'({1'b1, fields.mtype});
     return hdr;
   endfunction
 
@@ -317,7 +289,7 @@ module atl_completer_tx #(
   end
 
   ctx_t     ctx;
-  atl_hdr_t s1_hdr;
+  rsp_hdr_t s1_hdr;
   beat_t    s1_beat;
   beat_t    out_beat;
 
@@ -326,25 +298,25 @@ module atl_completer_tx #(
   always_comb begin
     s1_hdr = '0;
     if (s1_source == SRC_ANSWER) begin
-      s1_hdr.mtype   = MSG_DRAIN_ANSWER;
-      s1_hdr.tag     = s1_answer.tag;
-      s1_hdr.gen     = s1_answer.gen;
-      s1_hdr.session = s1_answer.session;
-      s1_hdr.tclass  = s1_answer.tclass;
-      s1_hdr.marker  = s1_answer.marker;
-      s1_hdr.dst     = s1_answer.dst;
-      s1_hdr.status  = RSP_OKAY;
+      s1_hdr.mtype       = (MSG_TYPE_W - 1)'(MSG_DRAIN_ANSWER);
+      s1_hdr.msg.tag     = s1_answer.tag;
+      s1_hdr.msg.gen     = s1_answer.gen;
+      s1_hdr.msg.session = s1_answer.session;
+      s1_hdr.msg.marker  = s1_answer.marker;
+      s1_hdr.tclass      = s1_answer.tclass;
+      s1_hdr.dst         = s1_answer.dst;
+      s1_hdr.status      = RSP_OKAY;
     end else begin
-      s1_hdr.mtype   = ctx.write ? MSG_WR_RSP : MSG_RD_RSP;
-      s1_hdr.tag     = ctx.tag;
-      s1_hdr.gen     = ctx.gen;
-      s1_hdr.session = ctx.session;
-      s1_hdr.tclass  = ctx.tclass;
-      s1_hdr.len     = ctx.len;
-      s1_hdr.dst     = ctx.src;
-      s1_hdr.status  = s1_status;
+      s1_hdr.mtype       = (MSG_TYPE_W - 1)'(ctx.write ? MSG_WR_RSP : MSG_RD_RSP);
+      s1_hdr.msg.tag     = ctx.tag;
+      s1_hdr.msg.gen     = ctx.gen;
+      s1_hdr.msg.session = ctx.session;
+      s1_hdr.msg.len     = ctx.len;
+      s1_hdr.tclass      = ctx.tclass;
+      s1_hdr.dst         = ctx.src;
+      s1_hdr.status      = s1_status;
     end
-    s1_hdr.src = src_node;
+    s1_hdr.msg.src = src_node;
   end
 
   always_comb begin
@@ -352,7 +324,7 @@ module atl_completer_tx #(
     s1_beat.sop      = s1_sop;
     s1_beat.eop      = s1_eop;
     s1_beat.beats_m1 = s1_beats_m1;
-    s1_beat.hdr      = rsp_hdr_of(s1_hdr);
+    s1_beat.hdr      = s1_hdr;
     if (s1_data) begin
       s1_beat.data = data_rd_data;
       s1_beat.be   = '1;
