@@ -13,7 +13,7 @@ module atl_reg_slice #(
     // Load the data registers whenever they are free, beat or not, so their
     // enables do not wait for in_valid
     parameter bit          EAGER_LOAD = 1'b0,
-    // Data registers behind clock gates opened by their load enables
+    // Data registers behind one clock gate, opened by their load enables
     parameter bit          GATE_CLOCK = 1'b0
 ) (
     input  logic             clk,
@@ -30,14 +30,21 @@ module atl_reg_slice #(
     output logic [WIDTH-1:0] out_data
 );
 
-  logic             take;
-  logic             leave;
-  logic             full_q;
-  logic             full_next;
-  logic             skid_valid;
-  logic             port_load;
-  logic [WIDTH-1:0] port_next;
-  logic [WIDTH-1:0] port_q;
+  localparam int unsigned NUM_ENTRIES = SKID ? 2 : 1;
+  localparam int unsigned PORT_ENTRY = 0;
+  localparam int unsigned SKID_ENTRY = 1;
+
+  logic                              take;
+  logic                              leave;
+  logic                              full_q;
+  logic                              full_next;
+  logic                              skid_valid;
+  logic                              port_load;
+  logic [      WIDTH-1:0]            port_next;
+  logic [      WIDTH-1:0]            port_q;
+  logic [NUM_ENTRIES-1:0]            data_load;
+  logic [NUM_ENTRIES-1:0][WIDTH-1:0] data_next;
+  logic [NUM_ENTRIES-1:0][WIDTH-1:0] data_q;
 
   assign take = in_valid & in_ready;
   assign leave = out_valid & out_ready;
@@ -71,15 +78,15 @@ module atl_reg_slice #(
 
   // Skid entry
   if (SKID) begin : g_skid
-    logic             skid_valid_q;
-    logic             skid_next;
-    logic             skid_load;
-    logic [WIDTH-1:0] skid_q;
+    logic skid_valid_q;
+    logic skid_next;
 
-    assign skid_next  = full_q & !leave & (skid_valid_q | take);
+    assign skid_next = full_q & !leave & (skid_valid_q | take);
     assign skid_valid = skid_valid_q;
-    assign skid_load  = EAGER_LOAD ? !skid_valid_q : (take & full_q & !leave);
-    assign port_next  = skid_valid_q ? skid_q : in_data;
+    assign port_next = skid_valid_q ? data_q[SKID_ENTRY] : in_data;
+
+    assign data_load[SKID_ENTRY] = EAGER_LOAD ? !skid_valid_q : (take & full_q & !leave);
+    assign data_next[SKID_ENTRY] = in_data;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -104,29 +111,6 @@ module atl_reg_slice #(
     end else begin : g_ready_plain
       assign in_ready = !skid_valid_q;
     end
-
-    if (GATE_CLOCK) begin : g_skid_gated
-      logic skid_clk;
-
-      atl_clock_gate u_skid_cg (
-          .clk      (clk),
-          .en       (skid_load),
-          .test_en  (1'b0),
-          .clk_gated(skid_clk)
-      );
-
-      always_ff @(posedge skid_clk) begin
-        if (skid_load) begin
-          skid_q <= in_data;
-        end
-      end
-    end else begin : g_skid_plain
-      always_ff @(posedge clk) begin
-        if (skid_load) begin
-          skid_q <= in_data;
-        end
-      end
-    end
   end else begin : g_no_skid
     assign skid_valid = 1'b0;
     assign in_ready   = !full_q | leave;
@@ -140,29 +124,41 @@ module atl_reg_slice #(
     assign port_load = (skid_valid & leave) | (take & (!full_q | leave));
   end
 
+  assign data_load[PORT_ENTRY] = port_load;
+  assign data_next[PORT_ENTRY] = port_next;
+
+  // Data registers
+  //
+  // With SKID the port register and the skid entry share the clock gate, which
+  // opens when either of them loads. Each keeps its own load enable.
   if (GATE_CLOCK) begin : g_port_gated
     logic port_clk;
 
     atl_clock_gate u_port_cg (
         .clk      (clk),
-        .en       (port_load),
+        .en       (|data_load),
         .test_en  (1'b0),
         .clk_gated(port_clk)
     );
 
     always_ff @(posedge port_clk) begin
-      if (port_load) begin
-        port_q <= port_next;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (data_load[e]) begin
+          data_q[e] <= data_next[e];
+        end
       end
     end
   end else begin : g_port_plain
     always_ff @(posedge clk) begin
-      if (port_load) begin
-        port_q <= port_next;
+      for (int e = 0; e < NUM_ENTRIES; e++) begin
+        if (data_load[e]) begin
+          data_q[e] <= data_next[e];
+        end
       end
     end
   end
 
+  assign port_q   = data_q[PORT_ENTRY];
   assign out_data = port_q;
 
 endmodule
