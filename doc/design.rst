@@ -42,7 +42,7 @@ Units
 
 ``atl_core`` holds every unit but the completer, and the two tops (``atl_requester_top`` and ``atl_bridge_top``) put flat ports around it. The units talk through SystemVerilog interfaces with modports. The shared pieces are the package ``atl_pkg`` (widths, a named width for every header field, the header layout, enums, error codes), the RAM wrappers ``atl_ram_1r1w`` and ``atl_ram_1p``, ``atl_clock_gate``, the reset register ``atl_reset``, the FIFOs and three small building blocks:
 
-* ``atl_reg_slice`` is a register slice with a port register and an optional skid entry. Its valid can load ``port_en``, and its ready can come from a flop. The reorder buffer's R and B outputs and the completer's AR, AW, W and R stages are built from it.
+* ``atl_reg_slice`` is a register slice with a port register and an optional skid entry. Its valid can load ``port_en``, and its ready can come from a flop. The port register and the skid entry are written in one data register block, on the plain clock or behind a clock gate (GATE_CLOCK), each with its own load enable. When a slice has both the skid entry and GATE_CLOCK, the two registers share the gate, which opens in any cycle that loads either of them. The reorder buffer's R and B outputs and the completer's AR, AW, W and R stages are built from it.
 * ``atl_gated_bank`` is a flop array with one write port, clocked in groups through clock gates. A group's gate opens only in a cycle that writes one of its entries (and in reset, for a bank with a reset value). The completer's slot sources, issue epochs and slot links, the reorder buffer's append attributes and local read lengths, the timeout engine's tag information and the gated storage of the flop FIFO use it. Banks that are written by several ports in one cycle, or set and cleared bit by bit (tag state, health, ID lists, drain trackers, slot and completion flags, walk flags), keep their own gates.
 * ``atl_read_stage`` is the two-entry read stage behind a RAM, shared by the RAM FIFO and the link's receive queues.
 
@@ -149,6 +149,8 @@ In the bridge build the completer takes inbound requests from VC 0 into one of 2
 
 Every output of the AXI4 master comes from a flop. AR, AW and W each have a port register and one skid entry behind it. A request goes straight into the port register when that is empty or being taken, and into the skid entry only when the port register is stalled. The channel therefore still moves one beat per cycle while local memory is ready, and it takes a new request while its skid entry is empty. R and B from local memory pass through two-entry slices before the list lookup. RREADY and BREADY are flops set from the slice occupancy after this cycle's push and pop, so a full slice never sees another beat. The port valids and the two readies load ``port_en``.
 
+Responses leave through a two-stage transmitter. Stage 0 picks a message from the read, write, timeout and drain answer queues and reads the slot's context, and stage 1 builds the header. It builds only the fields that a response can set (status, class, destination, the message fields of the package and the low two bits of the type), and the two-entry output queue holds those 47 bits. The full header is formed at the queue's output, with the top type bit set and the address, protection and reserved fields at zero. A read response takes its destination from the request's source in the context word, and a drain answer takes it from the marker's source, kept by the drain tracker.
+
 Link interface
 --------------
 
@@ -157,6 +159,10 @@ Link interface
 ``tl_ready`` is a flop that clears on a low ``port_en`` and sets in the next cycle with ``port_en`` high. The TX and RX lane logic reads that same flop, so a beat is sent or taken only in a cycle in which the link layer also sees ``tl_ready`` high. A message that a reset cuts off on a TX lane is never finished. The link layer discards it when ``tl_ready`` falls.
 
 Each VC has a receive queue whose depth is the credit that the block advertises. Every beat popped from a queue owes one credit, and the full depth is owed from reset, so it goes out as soon as ``tl_ready`` is high. The credit outputs are flops, so a credit handed over at the edge where ``port_en`` clears them is lost. This does no harm, because the owed counts are reset to the full depth behind it.
+
+The header layout is given in the interface specification (section Message header), and ``atl_pkg`` declares it as ``atl_hdr_t``. The fields that every unit copying a header keeps (tag, generation, session, source, length and marker) form one struct of the package, ``atl_msg_fields_t``. Its function ``unpack_msg_fields`` takes them from a header, and ``pack_msg_fields`` puts them back into a header whose other fields are zero. Each unit keeps the type and any other field it reads beside that struct, and never a field that it only ever sets to a constant, because synthesis ties such flops off while the RTL would hold X in them.
+
+The TX lanes register the header of each beat. The fields that a request can set (address, protection, class, destination, the message fields and the low two type bits) load without reset. The reserved field, the status and the top type bit, which marks a response, are reset, because the header lane carries only requests and, in the requester build, so does the data lane. In the bridge build the data lane also carries the completer's responses, so there its status and top type bit load without reset. The reserved field is zero in every message and stays reset on both lanes.
 
 A queue stores only the header fields that its reader uses, because a RAM column that nothing reads is still built and only later removed by synthesis.
 
