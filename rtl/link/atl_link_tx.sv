@@ -192,13 +192,13 @@ module atl_link_tx #(
   end
 
   // Header flops
-  atl_hdr_t                  d_hdr;
-  req_fields_t               d_req_q;
-  req_fields_t               h_req_q;
-  rsp_fields_t               h_rsp_q;
-  logic [HDR_RESERVED_W-1:0] d_reserved_q;
-  rsp_status_e               d_status_q;
-  logic                      d_response_q;
+  atl_hdr_t                         d_hdr;
+  req_fields_t                      d_req_q;
+  req_fields_t                      h_req_q;
+  rsp_fields_t                      h_rsp_q;
+  logic        [HDR_RESERVED_W-1:0] d_reserved_q;
+  rsp_status_e                      d_status_q;
+  logic                             d_response_q;
 
   assign d_hdr = req_accept ? req_data.hdr : cpl_data.hdr;
 

@@ -160,9 +160,9 @@ package atl_pkg;
   } link_state_e;
 
   typedef enum logic [1:0] {
-    DEST_HEALTHY = 2'd0,
-    DEST_SUSPECT = 2'd1,
-    DEST_FAILED = 2'd2,
+    DEST_HEALTHY  = 2'd0,
+    DEST_SUSPECT  = 2'd1,
+    DEST_FAILED   = 2'd2,
     DEST_DRAINING = 2'd3
   } dest_state_e;
 
@@ -173,7 +173,7 @@ package atl_pkg;
   } abort_kind_e;
 
   typedef enum logic {
-    WALK_ABORT = 1'b0,
+    WALK_ABORT   = 1'b0,
     WALK_RELEASE = 1'b1
   } walk_kind_e;
 
@@ -193,39 +193,39 @@ package atl_pkg;
 
   // Request context, written at allocation and read by the matcher
   typedef struct packed {
-    logic [AXI_ID_W-1:0]  id;
-    logic                 write;
-    logic [LEN_W-1:0]     len;
-    logic [DEST_W-1:0]    dest;
-    logic [CLASS_W-1:0]   tclass;
-    logic [2:0]           prot;
-    logic [63:0]          addr;
+    logic [AXI_ID_W-1:0] id;
+    logic                write;
+    logic [LEN_W-1:0]    len;
+    logic [DEST_W-1:0]   dest;
+    logic [CLASS_W-1:0]  tclass;
+    logic [2:0]          prot;
+    logic [63:0]         addr;
   } atl_ctx_t;
 
   // Error log record
   typedef struct packed {
-    err_code_e            code;
-    logic [TAG_W-1:0]     tag;
-    logic [GEN_W-1:0]     gen;
-    logic [DEST_W-1:0]    dest;
-    logic [AXI_ID_W-1:0]  id;
-    logic [63:0]          addr;
+    err_code_e           code;
+    logic [TAG_W-1:0]    tag;
+    logic [GEN_W-1:0]    gen;
+    logic [DEST_W-1:0]   dest;
+    logic [AXI_ID_W-1:0] id;
+    logic [63:0]         addr;
   } atl_log_t;
 
   // Configuration from the register block
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0]      aperture_base;
-    logic [5:0]                 window_shift;
-    logic                       session_valid;
-    logic [SESSION_W-1:0]       session;
-    logic [15:0]                timebase_div;
+    logic [AXI_ADDR_W-1:0]        aperture_base;
+    logic [5:0]                   window_shift;
+    logic                         session_valid;
+    logic [SESSION_W-1:0]         session;
+    logic [15:0]                  timebase_div;
     logic [NUM_CLASSES-1:0][15:0] epoch_ticks;
-    logic [STRIKE_W-1:0]        suspect_threshold;
-    logic [STRIKE_W-1:0]        fail_threshold;
-    logic [15:0]                drain_timeout_ticks;
-    logic [15:0]                idle_cycles;
-    logic [AXI_ADDR_W-1:0]      local_base;
-    logic [15:0]                local_epoch_ticks;
+    logic [STRIKE_W-1:0]          suspect_threshold;
+    logic [STRIKE_W-1:0]          fail_threshold;
+    logic [15:0]                  drain_timeout_ticks;
+    logic [15:0]                  idle_cycles;
+    logic [AXI_ADDR_W-1:0]        local_base;
+    logic [15:0]                  local_epoch_ticks;
   } atl_cfg_t;
 
   // Event pulses counted by the register block; a multi-bit field holds one
