@@ -77,6 +77,45 @@ package atl_pkg;
     msg_type_e                 mtype;     // 2:0
   } atl_hdr_t;
 
+  // Header fields kept by every unit that stores or rebuilds a header. Each
+  // unit keeps the type and the other fields it needs beside them, because a
+  // field that it only ever sets to a constant would become flops that
+  // synthesis ties off.
+  typedef struct packed {
+    logic [MARKER_W-1:0]  marker;
+    logic [LEN_W-1:0]     len;
+    logic [NODE_W-1:0]    src;
+    logic [SESSION_W-1:0] session;
+    logic [GEN_W-1:0]     gen;
+    logic [HDR_TAG_W-1:0] tag;
+  } atl_msg_fields_t;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic atl_msg_fields_t unpack_msg_fields(atl_hdr_t hdr);
+    atl_msg_fields_t fields;
+    fields.marker  = hdr.marker;
+    fields.len     = hdr.len;
+    fields.src     = hdr.src;
+    fields.session = hdr.session;
+    fields.gen     = hdr.gen;
+    fields.tag     = hdr.tag;
+    return fields;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The other header fields are zero
+  function automatic atl_hdr_t pack_msg_fields(atl_msg_fields_t fields);
+    atl_hdr_t hdr;
+    hdr         = '0;
+    hdr.marker  = fields.marker;
+    hdr.len     = fields.len;
+    hdr.src     = fields.src;
+    hdr.session = fields.session;
+    hdr.gen     = fields.gen;
+    hdr.tag     = fields.tag;
+    return hdr;
+  endfunction
+
   typedef enum logic {
     LANE_HDR  = 1'b0,
     LANE_DATA = 1'b1
@@ -121,9 +160,9 @@ package atl_pkg;
   } link_state_e;
 
   typedef enum logic [1:0] {
-    DEST_HEALTHY = 2'd0,
-    DEST_SUSPECT = 2'd1,
-    DEST_FAILED = 2'd2,
+    DEST_HEALTHY  = 2'd0,
+    DEST_SUSPECT  = 2'd1,
+    DEST_FAILED   = 2'd2,
     DEST_DRAINING = 2'd3
   } dest_state_e;
 
@@ -134,7 +173,7 @@ package atl_pkg;
   } abort_kind_e;
 
   typedef enum logic {
-    WALK_ABORT = 1'b0,
+    WALK_ABORT   = 1'b0,
     WALK_RELEASE = 1'b1
   } walk_kind_e;
 
@@ -154,39 +193,39 @@ package atl_pkg;
 
   // Request context, written at allocation and read by the matcher
   typedef struct packed {
-    logic [AXI_ID_W-1:0]  id;
-    logic                 write;
-    logic [LEN_W-1:0]     len;
-    logic [DEST_W-1:0]    dest;
-    logic [CLASS_W-1:0]   tclass;
-    logic [2:0]           prot;
-    logic [63:0]          addr;
+    logic [AXI_ID_W-1:0] id;
+    logic                write;
+    logic [LEN_W-1:0]    len;
+    logic [DEST_W-1:0]   dest;
+    logic [CLASS_W-1:0]  tclass;
+    logic [2:0]          prot;
+    logic [63:0]         addr;
   } atl_ctx_t;
 
   // Error log record
   typedef struct packed {
-    err_code_e            code;
-    logic [TAG_W-1:0]     tag;
-    logic [GEN_W-1:0]     gen;
-    logic [DEST_W-1:0]    dest;
-    logic [AXI_ID_W-1:0]  id;
-    logic [63:0]          addr;
+    err_code_e           code;
+    logic [TAG_W-1:0]    tag;
+    logic [GEN_W-1:0]    gen;
+    logic [DEST_W-1:0]   dest;
+    logic [AXI_ID_W-1:0] id;
+    logic [63:0]         addr;
   } atl_log_t;
 
   // Configuration from the register block
   typedef struct packed {
-    logic [AXI_ADDR_W-1:0]      aperture_base;
-    logic [5:0]                 window_shift;
-    logic                       session_valid;
-    logic [SESSION_W-1:0]       session;
-    logic [15:0]                timebase_div;
+    logic [AXI_ADDR_W-1:0]        aperture_base;
+    logic [5:0]                   window_shift;
+    logic                         session_valid;
+    logic [SESSION_W-1:0]         session;
+    logic [15:0]                  timebase_div;
     logic [NUM_CLASSES-1:0][15:0] epoch_ticks;
-    logic [STRIKE_W-1:0]        suspect_threshold;
-    logic [STRIKE_W-1:0]        fail_threshold;
-    logic [15:0]                drain_timeout_ticks;
-    logic [15:0]                idle_cycles;
-    logic [AXI_ADDR_W-1:0]      local_base;
-    logic [15:0]                local_epoch_ticks;
+    logic [STRIKE_W-1:0]          suspect_threshold;
+    logic [STRIKE_W-1:0]          fail_threshold;
+    logic [15:0]                  drain_timeout_ticks;
+    logic [15:0]                  idle_cycles;
+    logic [AXI_ADDR_W-1:0]        local_base;
+    logic [15:0]                  local_epoch_ticks;
   } atl_cfg_t;
 
   // Event pulses counted by the register block; a multi-bit field holds one
