@@ -50,7 +50,7 @@ Weaknesses
    * - Item
      - Description
    * - Ideal-clock slack between runs
-     - The worst slack by ideal clocks in ``make synth`` moves by a few hundred picoseconds between runs, with the sizing that synthesis leaves on large nets before repair. One bridge run missed by 400.2 ps from ``u_ingress.u_pipe.s3`` through the allocation-time health lookup, and one requester run by 444 ps on ``rst_n`` paths into the table's state banks. The figures in the synthesis results come from the last run.
+     - The worst slack by ideal clocks in ``make synth`` moves with any change of the RTL, by up to a few hundred picoseconds, because every unit is built with the timing of its whole build and the sizing that synthesis leaves on large nets before repair changes with it. Two runs on the same RTL give the same netlist. Earlier RTL missed by 400.2 ps in the bridge build, from ``u_ingress.u_pipe.s3`` through the allocation-time health lookup, and by 24.2 ps on the completer's address slices after the shared FIFO change alone.
    * - Allocation held for a queued log record
      - When a tag whose error log record waits for its context goes back into the free list, the table offers no tag until that record has read its context. The wait is at most LOG_WAIT_LIMIT + 2 cycles per record, and while records wait under a steady stream of response headers the matcher takes 16 beats in 17 cycles.
    * - Free-tag count after a drain
@@ -58,7 +58,7 @@ Weaknesses
    * - Formal proofs of the reorder buffer and the completer
      - ``rob_safety`` and ``rob_progress`` are bounded at 11 and 14 cycles and ``completer_drain`` at 10. abc pdr did not finish and k-induction failed its induction step for lack of invariants over the lists, the walk and the output queues. The reorder-buffer harness uses 4 link tags and IDs 1 and 2 only. That every completer slot is eventually freed, and that one ID cannot starve another in the reorder buffer, are not proved.
    * - Formal clock-gate checks
-     - The shared flop bank (``atl_gated_bank``) has its group enables proved with the latch model of the gate at four groups. The unit gate-enable proofs still model ``atl_clock_gate`` as a wire at sizes where each gated unit has a single group, so a wrong group decode in a bank that keeps its own gate (table state, destination health, completer slot flags and lists, drain trackers, reorder-buffer codes, flags and lists, timeout walk flags) would not be found. How the completer timer drives its issue-epoch bank is checked in simulation only.
+     - The gate proofs check, with the latch model of the gate, the write conditions that each harness names for its banks. A write path added to a bank must also be added to its harness, or a write with the gate shut would go unseen, and the proofs do not check that the right entry is written. The reorder buffer's R output queue and R output register are in no unit gate proof. The gated bank proof covers the queue's bank, and the register slice's unit test covers the register at its ports.
    * - Coverage scope
      - ``make coverage`` leaves out ``perf``, ``perf_bridge``, ``timeout_window`` and ``idle_target``, which run only in ``make test``.
    * - Macro timing at the fast corner
@@ -75,9 +75,19 @@ Weaknesses
      - A fault that drops the reset term from the matcher's ``rx.ready`` shows only in the one cycle where the matcher's reset copy rises. The bound checker catches it on the default simulator, but not in the Verilator runs of ``make coverage``, and the table's unit testbench releases its reset at a falling edge, so it never reaches that cycle.
    * - Table formal checker in the idle runs
      - The idle-toggle runs bind only the checkers named after a unit of the build, so ``atl_ort_formal_chk`` is not bound there.
-   * - Known failures by test name
-     - The test runner matches a listed failing test by its name alone. A unit test built at several parameter sets (the register slice at six, the gated bank at four) has the same test names in every build, so listing one failing build would hide failures of that test in the others.
    * - Clock gates of the register slice
      - The slice's unit test checks its ports only. That the ``GATE_CLOCK`` setting really puts its data registers behind a gate is seen in the reorder buffer's gate proof and in ``make idle_target``, not in the unit test.
-   * - Constant priority flops of the reorder buffer
-     - The priority flag registered for each completion input, and the priority bank of the local tokens, only ever load one value. Synthesis keeps them as registers, so they do not disturb the equivalence check, but they cost a few dozen flops.
+   * - Known failures of a whole target
+     - A listed row with an empty test covers every build of its make target. A target whose failures are all listed is not counted again when another of its builds ends without results, because the summary cannot tell which build failed the target.
+   * - Read data slots and outstanding requests
+     - Every read reserves one of 512 read data slots for each beat, so 512 requests can be outstanding only when they are 64 B reads. With 256 B reads the block holds 128, and every later request waits behind the one that finds too few slots (see the interface specification, Requests at AXI).
+   * - Completer answers to partly failed reads
+     - When local memory answers some beats of a read with an error and others with OKAY, the interface specification does not say which status the completer sends. The top-level range test accepts SLVERR or DECERR from a failing beat and rejects OKAY, and the completer's unit test expects the status of the single failing beat.
+   * - Completer answer fields
+     - The interface specification does not give the protection bits of a response, the marker field of read and write responses, or the status of a drain answer, so the top-level check of the completer's answers leaves these bits out.
+   * - Completer fault seen only in its unit test
+     - Mutant m26 in the completer is caught by the completer's unit tests alone. No top-level test fails on it.
+   * - Register slice with skid entry and clock gate
+     - With both SKID and GATE_CLOCK set, the slice's port register and skid entry share one clock gate. No instance and no unit test build uses that setting, so it is not tested.
+   * - Port clock latency across corners
+     - The layout's virtual port clock takes one latency from the soonest arrival of the unit's clock tree at the fast corner to the latest at the slow one, because the stock flow times both corners in one mode and ignored separate min and max latencies. Every output fed from flops therefore needs 100 to 200 ps of hold padding at the fast corner, which its side of the crossing must leave room for.
