@@ -116,28 +116,31 @@ the more pessimistic of the two. Neither replaces a timed layout.
      - Worst slack by report_checks (ps)
      - Total negative slack (ps)
    * - requester
-     - 419,350
-     - 67,717
-     - 79,683
+     - 413,945
+     - 67,643
+     - 79,091
      - 242
-     - +44
-     - +48.9
+     - +9
+     - +90.8
      - 0
    * - bridge
-     - 531,959
-     - 94,872
-     - 100,791
+     - 523,782
+     - 94,798
+     - 99,987
      - 294
-     - +13
-     - +75.0
+     - +30
+     - +145.6
      - 0
 
 By the layout estimate the latest path of the requester build runs from the
-response matcher's tag register (``u_rsp_match/s1_tag_q``) to a bank
-clock-gate enable of the table state (``u_ort/u_state``), across two units,
-and meets the clock. In the bridge build the latest path by the estimate
-runs inside the reorder buffer, from a read list's candidate token to its
-ready set. With the hierarchy kept, synthesis built the completer's free-slot
+ingress's send queue head (``u_ingress/u_tx.head``) to the VC 0 credit
+count of the link interface (``u_link/u_tx.credit_vc0``), and that of the
+bridge build from the response matcher's tag register
+(``u_rsp_match/s1_tag_q``) to a bank clock-gate enable of the table state
+(``u_ort/u_state``). Both cross two units and meet the clock. By ideal clocks
+the worst ends of the bridge build are the completer's AR and AW slices,
+behind the local base address add from the register block. With the
+hierarchy kept, synthesis built the completer's free-slot
 search over 256 slots as one priority chain, which missed by 439.8 ps. The
 search now runs in two levels, the first free slot of each group of 16 and
 then the first group with one, and the bridge figures above come from the
@@ -191,66 +194,66 @@ build) with 12 other cells.
      - Registers (bridge)
      - Macros (bridge)
    * - ``atl_ingress``
-     - 21,265
+     - 21,147
      - 4,191
      - 27
-     - 20,704
+     - 20,825
      - 4,191
      - 27
    * - ``atl_ort``
-     - 47,290
+     - 47,946
      - 5,073
      - 12
-     - 47,480
+     - 46,713
      - 5,073
      - 12
    * - ``atl_timeout``
-     - 78,142
+     - 77,726
      - 11,820
      - 8
-     - 77,139
+     - 77,340
      - 11,820
      - 8
    * - ``atl_health``
-     - 78,560
+     - 78,862
      - 8,396
      - 0
-     - 77,427
+     - 77,846
      - 8,396
      - 0
    * - ``atl_rsp_match``
-     - 3,467
-     - 1,120
-     - 0
      - 3,477
      - 1,120
      - 0
+     - 3,473
+     - 1,120
+     - 0
    * - ``atl_rob``
-     - 169,576
-     - 31,940
+     - 163,603
+     - 31,866
      - 50
-     - 169,317
-     - 31,940
+     - 160,726
+     - 31,866
      - 50
    * - ``atl_link``
-     - 11,491
+     - 11,485
      - 3,169
      - 24
-     - 21,081
+     - 21,074
      - 5,870
      - 54
    * - ``atl_regs``
-     - 9,538
+     - 9,678
      - 1,999
      - 0
-     - 9,582
+     - 9,722
      - 1,999
      - 0
    * - ``atl_completer``
      - none
      - none
      - none
-     - 105,720
+     - 106,041
      - 24,453
      - 10
 
