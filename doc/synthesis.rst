@@ -155,7 +155,7 @@ The register slice, the gated flop bank, the shared read stage, the named
 header fields and the removal of registers that could only hold a constant
 changed the size of both builds as below. The earlier figures come from
 ``make synth`` on the RTL before those changes, synthesized flat. The later
-ones come from ``make synth`` on the current RTL with the units kept as
+ones come from ``make synth`` on the RTL right after them, with the units kept as
 modules and the power-up values of registers without a reset kept, which
 adds about 200 registers to each build (see Equivalence and netlist
 simulation).
@@ -629,13 +629,13 @@ completer's address add.
      - End
      - Slack (ps)
    * - requester
-     - ``u_rob/g_list[1].u_list.cand_token``
-     - ``u_rob/g_list[1].u_list.ready_any_q``
-     - +48.9
+     - ``u_rob/link_tag_q``
+     - ``u_rob/g_list[1].u_list.prio_any_q``
+     - +90.8
    * - bridge
      - ``u_regs/local_base_q``
-     - ``u_completer/u_ar_slice.g_skid.skid_q``
-     - +75.0
+     - ``u_completer/u_ar_slice.data_q``
+     - +145.6
 
 The free-slot search of ``atl_completer_slots`` picks the lowest idle slot of
 256 that is not the held pick. Written as one loop over every slot, synthesis
