@@ -616,7 +616,7 @@ Remaining paths
 ---------------
 
 Both builds meet the clock by the layout estimate and by ``report_checks``.
-No path between two units is among the worst by the estimate. The worst
+The latest paths by the estimate cross two units (see Results). The worst
 bridge endpoints by ``report_checks`` are the completer's AR and AW address
 registers, fed by the local base register of the register block through the
 completer's address add.
