@@ -67,7 +67,7 @@ set uneven_splits {
   {atl_health    hcmd.rd_walk_busy      atl_regs      hcmd.rd_walk_busy      70 through}
   {atl_health    lookup0.state          atl_ingress   hl_map.state           80 through}
   {atl_health    lookup1.state          atl_ingress   hl_alloc.state         45 through}
-  {atl_health    lookup2.state          atl_ingress   hl_tx.state            44 through}
+  {atl_health    lookup2.state          atl_ingress   hl_tx.state            42 through}
   {atl_ingress   alloc.gen              atl_ort       alloc.gen              75 through}
   {atl_ingress   alloc.tag              atl_ort       alloc.tag              55 through}
   {atl_ingress   alloc.tag              atl_timeout   alloc.tag              55 through}
@@ -80,7 +80,7 @@ set uneven_splits {
   {atl_ingress   evt                    atl_regs      evt_ingress            70 through}
   {atl_ingress   hl_alloc.dest          atl_health    lookup1.dest           17 padding}
   {atl_ingress   hl_map.dest            atl_health    lookup0.dest           30 through}
-  {atl_ingress   hl_tx.dest             atl_health    lookup2.dest           14 padding}
+  {atl_ingress   hl_tx.dest             atl_health    lookup2.dest           15 padding}
   {atl_ingress   rob.append_reserve     atl_rob       alloc.append_reserve   65 through}
   {atl_ingress   rob.append_token       atl_rob       alloc.append_token     80 through}
   {atl_ingress   rob.append_valid       atl_rob       alloc.append_valid     65 through}
