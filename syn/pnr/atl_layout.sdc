@@ -88,7 +88,7 @@ set uneven_splits {
   {atl_ingress   tx.req_send            atl_ort       tx.req_send            45 through}
   {atl_ingress   tx.req_tag             atl_ort       tx.req_tag             22 padding}
   {atl_ingress   tx.req_valid           atl_ort       tx.req_valid           45 through}
-  {atl_ingress   tx_data.beats_m1       atl_link      req_data.beats_m1      15 through}
+  {atl_ingress   tx_data.beats_m1       atl_link      req_data.beats_m1      20 padding}
   {atl_ingress   tx_data.valid          atl_link      req_data.valid         65 through}
   {atl_ingress   tx_hdr.valid           atl_link      req_hdr.valid          75 through}
   {atl_link      cpl_data.ready         atl_completer cpl_data.ready         70 through}

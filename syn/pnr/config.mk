@@ -90,5 +90,10 @@ HOLD_SLACK_MARGIN_atl_ort = 20
 # inb.data, an even crossing, and passed with the same 20 ps.
 HOLD_SLACK_MARGIN_atl_link = 20
 export HOLD_SLACK_MARGIN = $(call unit_setting,HOLD_SLACK_MARGIN,0)
+
+# The completer missed setup by 0.6 ps on a path through it to inb.ready,
+# so repair aims 20 ps past on its paths.
+SETUP_SLACK_MARGIN_atl_completer = 20
+export SETUP_SLACK_MARGIN = $(call unit_setting,SETUP_SLACK_MARGIN,0)
 export POST_CTS_TCL = $(PNR_DIR)hold.tcl
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl
