@@ -133,7 +133,7 @@ set uneven_splits {
   {atl_regs      hcmd.rd_dest           atl_health    hcmd.rd_dest           20 through}
   {atl_rob       alloc.local_valid      atl_ingress   rob.local_valid        30 through}
   {atl_rob       alloc.rsv_avail        atl_ingress   rob.rsv_avail          27 padding}
-  {atl_rob       ret.tag                atl_ort       ret.tag                25 receiver}
+  {atl_rob       ret.tag                atl_ort       ret.tag                30 padding}
   {atl_rsp_match rsp.ctx_rd_tag         atl_ort       rsp.ctx_rd_tag         60 through}
   {atl_rsp_match rsp.evt_fits           atl_ort       rsp.evt_fits           45 through}
   {atl_rsp_match rsp.evt_gen            atl_ort       rsp.evt_gen            45 through}

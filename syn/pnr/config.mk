@@ -89,6 +89,10 @@ HOLD_SLACK_MARGIN_atl_ort = 20
 # The bridge build's link interface lost 4.8 ps of hold after routing on
 # inb.data, an even crossing, and passed with the same 20 ps.
 HOLD_SLACK_MARGIN_atl_link = 20
+
+# The reorder buffer missed hold by 1 to 3 ps at the slow corner, at a macro's
+# write data and at a completion code register, with no margin.
+HOLD_SLACK_MARGIN_atl_rob = 20
 export HOLD_SLACK_MARGIN = $(call unit_setting,HOLD_SLACK_MARGIN,0)
 
 # The completer missed setup by 0.6 ps on a path through it to inb.ready,
