@@ -100,4 +100,10 @@ export HOLD_SLACK_MARGIN = $(call unit_setting,HOLD_SLACK_MARGIN,0)
 SETUP_SLACK_MARGIN_atl_completer = 20
 export SETUP_SLACK_MARGIN = $(call unit_setting,SETUP_SLACK_MARGIN,0)
 export POST_CTS_TCL = $(PNR_DIR)hold.tcl
+
+# Hold repair after the clock tree may add buffers up to this share of the
+# cells. The ingress, small beside its 2,800 ports, stopped at 60% with
+# 17 ps of hold missing at the fast corner.
+HOLD_BUFFER_PERCENT_atl_ingress = 100
+export HOLD_BUFFER_PERCENT = $(call unit_setting,HOLD_BUFFER_PERCENT,60)
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl
