@@ -185,7 +185,7 @@ The proofs cover the table alone. The reorder buffer, the matcher, the timer and
 Reorder buffer
 --------------
 
-The harness ``dv/formal/atl_rob_formal.sv`` builds ``atl_rob`` with 8 tags, 2-bit AXI IDs, 4 read-beat slots and 5-bit data (a 3-bit tag and a 2-bit beat number). Eight tags is the smallest size that has a local token (token 8), because the buffer has one local token per 8 tags. To keep the state small, link appends use tags 0 to 3 only, and appends use IDs 1 and 2 only. These two IDs sit in different groups of the two-level round-robin pick and ID 1 is not the first member of its group, so both levels of the pick are exercised. Four slots still hold a read of the longest length (4 beats). Appends, completions from all five sources, read beats, priority flags and R and B ready are left free within the rules below. Reset can be asserted in any cycle. ``port_en`` is a free input that must be low whenever reset is asserted, so it can also fall on its own without a reset behind it. In the progress task it equals the reset.
+The harness ``dv/formal/atl_rob_formal.sv`` builds ``atl_rob`` with 8 tags, 2-bit AXI IDs, 4 read-beat slots and 5-bit data (a 3-bit tag and a 2-bit beat number). Eight tags is the smallest size that has a local token (token 8), because the buffer has one local token per 8 tags. To keep the state small, link appends use tags 0 to 3 only, and appends use IDs 1 and 2 only. These two IDs sit in different groups of the two-level round-robin pick and ID 1 is not the first member of its group, so both levels of the pick are exercised. Four slots still hold a read of the longest length (4 beats). Appends, completions from all five sources, read beats and R and B ready are left free within the rules below. The priority of each source is fixed as in the block: the two abort lanes and the TX abort lane return their tokens with priority, the matcher and ingress without. Reset can be asserted in any cycle. ``port_en`` is a free input that must be low whenever reset is asserted, so it can also fall on its own without a reset behind it. In the progress task it equals the reset.
 
 We do not copy the lists. The model gives every append the next sequence number of its ID and channel and counts the responses that AXI has finished on each ID and channel. The token that AXI must return next on an ID is then the live token of that ID whose number equals the count. The model also keeps, per token, whether it has completed, its error code, its length and the read beats that arrived. Every beat of a read carries its tag and beat number as data, so the data on R shows which token it came from.
 
@@ -221,7 +221,7 @@ We do not copy the lists. The model gives every append the next sequence number 
 
 The last three properties look inside the lists. An ID whose ready bit is set too early pushes its head into the ready queue before it is done. The walk loads a popped token as sure and never stops on it, so it waits on that token for good. The order properties see this only once a completed token of another ID has waited behind it, which is past the depth we can reach. The ready bit itself is wrong three cycles after the completion that set it, so ``a_ready_head_done`` finds such a fault early. It compares the ready set with the shadow's head, not with the lists' own pointers. The output registers put the first R and B responses one cycle later, so a walk that takes a token before it is done no longer reaches the order properties within the safety depth. ``a_take_done`` catches it at the take itself.
 
-Aborted tokens are returned ahead of others through the priority ready queue. The priority flag is free on every completion, so ``a_r_order`` and ``a_b_order`` also cover the priority return.
+Aborted tokens are returned ahead of others through the priority ready queue. Completions from the abort lanes carry priority, so ``a_r_order`` and ``a_b_order`` also cover the priority return.
 
 The neighbour rules are assumptions here and assertions in the checker (``a_append_free``, ``a_append_reserve``, ``a_completion_rule``, ``a_beat_rule``). The checker accepts read beats in any order, and the harness sends them in order.
 
@@ -519,7 +519,7 @@ Results
      - proved
      - under 1 s
 
-The whole ``make -j2 formal`` took 224 s, with ``rob_safety`` started first and the other tasks beside it. ``gated_bank_gates`` was added later, and its time is from a run of the nine targets of that time one at a time (``make formal`` without ``-j``), in which the other tasks also passed. The six gate proofs replaced three earlier ones later still, and their times are from one ``make -j2`` run of their six targets (``make formal_rob_gates formal_timeout_gates formal_health_gates formal_completer_gates formal_completer_timer_gates formal_ort_gates``), which took 9 s in all.  Run alone (``make formal_rob_safety``), ``rob_safety`` took 149 s. The bounded depths are what fits the budget of about 5 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. Out-of-range array reads become free values that way, which can only add behaviours.
+The whole ``make -j2 formal`` took 224 s, with ``rob_safety`` started first and the other tasks beside it. ``gated_bank_gates`` was added later, and its time is from a run of the nine targets of that time one at a time (``make formal`` without ``-j``), in which the other tasks also passed. The six gate proofs replaced three earlier ones later still, and their times are from one ``make -j2`` run of their six targets (``make formal_rob_gates formal_timeout_gates formal_health_gates formal_completer_gates formal_completer_timer_gates formal_ort_gates``), which took 9 s in all.  Run alone (``make formal_rob_safety``), ``rob_safety`` took 149 s before the reorder buffer's token reads were split into their tag and local parts, and 66 s after, on a shared machine. The bounded depths are what fits the budget of about 5 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. No array read of the reorder buffer can pass the end of its array.
 
 We tried to make ``rob_safety`` unbounded before settling on a bounded check, on a first version of the present harness that used IDs 0 and 1. ``abc pdr`` had not finished after 8 minutes, with several properties still timing out in its frames. k-induction (``smtbmc`` with Yices, induction length 4) failed its induction step on ``a_ret_owed`` and ``a_ready_head_done``, from states that cannot be reached from reset. Closing it needs invariants that tie the next-pointer RAMs, the walk and park registers, the ready queues and both output queues to the shadow, and we have not written them. A deeper bounded check does not fit either. ``smtbmc`` with Yices had not finished step 9 after 4 minutes, and with ``abc bmc3`` step 10 of ``rob_safety`` alone took 144 s in the run above. ``rob_progress`` is cheaper (its step 13 took 3 s), and we have not run it deeper than 14 cycles.
 
