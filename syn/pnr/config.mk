@@ -96,8 +96,10 @@ HOLD_SLACK_MARGIN_atl_rob = 20
 export HOLD_SLACK_MARGIN = $(call unit_setting,HOLD_SLACK_MARGIN,0)
 
 # The completer missed setup by 0.6 ps on a path through it to inb.ready,
-# so repair aims 20 ps past on its paths.
+# and the bridge build's link interface by 2.1 ps on one to cpl_data.ready,
+# so repair aims 20 ps past on their paths.
 SETUP_SLACK_MARGIN_atl_completer = 20
+SETUP_SLACK_MARGIN_atl_link = 20
 export SETUP_SLACK_MARGIN = $(call unit_setting,SETUP_SLACK_MARGIN,0)
 export POST_CTS_TCL = $(PNR_DIR)hold.tcl
 
