@@ -80,7 +80,7 @@ set uneven_splits {
   {atl_ingress   evt                    atl_regs      evt_ingress            70 through}
   {atl_ingress   hl_alloc.dest          atl_health    lookup1.dest           17 padding}
   {atl_ingress   hl_map.dest            atl_health    lookup0.dest           30 through}
-  {atl_ingress   hl_tx.dest             atl_health    lookup2.dest           16 padding}
+  {atl_ingress   hl_tx.dest             atl_health    lookup2.dest           17 padding}
   {atl_ingress   rob.append_reserve     atl_rob       alloc.append_reserve   65 through}
   {atl_ingress   rob.append_token       atl_rob       alloc.append_token     80 through}
   {atl_ingress   rob.append_valid       atl_rob       alloc.append_valid     65 through}
