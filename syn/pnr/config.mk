@@ -93,6 +93,10 @@ HOLD_SLACK_MARGIN_atl_link = 20
 # The reorder buffer missed hold by 1 to 3 ps at the slow corner, at a macro's
 # write data and at a completion code register, with no margin.
 HOLD_SLACK_MARGIN_atl_rob = 20
+
+# The ingress lost 9 ps of hold at the fast corner between repair after the
+# clock tree and the routed layout, on hl_tx.dest.
+HOLD_SLACK_MARGIN_atl_ingress = 20
 export HOLD_SLACK_MARGIN = $(call unit_setting,HOLD_SLACK_MARGIN,0)
 
 # The completer missed setup by 0.6 ps on a path through it to inb.ready,
