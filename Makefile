@@ -149,6 +149,7 @@ $(addprefix layout_bridge_,$(PNR_SHARED_UNITS)): layout_bridge_%: layout_request
 # same parameters, and the layout and the check take the netlist from there
 # (REDUCED_NETLIST names another, such as the routed one).
 REDUCED_PARAMS_atl_rob ?= NUM_TAGS=128 NUM_SLOTS=128
+REDUCED_PARAMS_atl_ingress ?= WBUF_BEATS=16
 REDUCED_DIR = $(BUILD)/synth/$(1)/reduced/$(2)
 reduced_params = $(strip $(PARAMS_$(1)_$(2)) $(REDUCED_PARAMS_$(2)))
 reduced_netlist = $(or $(REDUCED_NETLIST),$(call REDUCED_DIR,$(1),$(2))/$(2).v)
