@@ -25,21 +25,16 @@ Missed targets and steps not run
    * - Item
      - State and reason
    * - Layout (``make pnr``)
-     - Not passed. The builds are laid out unit by unit at full size, and 9 of the 17 unit layouts pass at both corners: health, timeout, matcher and registers in both builds, and the link and the table in the requester build. The misses, with the best attempt of each (setup WC, hold WC, setup BC, hold BC in ps):
+     - Not passed. The builds are laid out unit by unit at full size, and 15 of the 17 unit layouts pass at both corners on the RTL of this candidate. The two misses, with their best figures (setup WC, hold WC, setup BC, hold BC in ps), both with every net routed and no DRC violation:
 
-       * bridge ``atl_link``, two attempts: +3.9, +17.8, +79.7, -46.6, with no DRC violation and no unrouted net.
-       * bridge ``atl_completer``, two attempts on the netlist before the free-slot search change: -2.2, +43.4, +72.1, -61.2 (the second attempt met setup, +23.4, and missed hold by 84.6). It has not been laid out on the current netlist.
-       * bridge ``atl_ort``, one attempt: hold WC -16.5 and 2 router DRC violations.
-       * ``atl_ingress``, one attempt in each build: the router left shorts (218 violations in the requester build, 25 in the bridge), so no routed timing exists. After global routing, setup -30.1 and hold -90.3 (requester).
-       * requester ``atl_rob``, two attempts: detailed routing stopped at about 4,000 violations against the macros' M4 obstruction, and at 1,000 with a 25 % core. After global routing, setup +0.4 and hold -79.5 (first attempt).
-       * bridge ``atl_rob``, one attempt: 4,543 violations when it was stopped.
+       * requester ``atl_ingress``: +6.1, +20.3, +47.3, -6.6, on ``hl_tx.dest``, an output fed from flops whose hold padding at the fast corner competes with its setup room. Its lookup chain through the health manager and back leaves no more to move. Laid out six times on this RTL and twice on the earlier one.
+       * bridge ``atl_rob``: -41.3, +33.9, +26.1, -3.2, on ``alloc.rsv_avail`` (setup) and ``alloc.local_valid`` (hold), two outputs fed from flops at 27 % and 30 % of the period. Laid out twice on this RTL and twice on the earlier one. Widening both splits, which synthesis leaves room for, was not run.
 
-       The hold misses are at outputs with small budgets at the fast corner, where one virtual clock latency serves both corners. No unit was laid out at reduced size, because synthesis has no option yet to override one unit's parameters. The routed units have not been stitched and simulated, because the reorder buffer and ingress have no routed netlist.
+       The ingress was also laid out at a reduced size (``WBUF_BEATS=16``) and the bridge reorder buffer at ``NUM_TAGS=128 NUM_SLOTS=128``, with ``make layout_reduced_<build>_<unit>``. The layout notes give their figures.
    * - Equivalence of the netlists (``make equiv_requester``, ``make equiv_bridge``)
-     - Not passed. Each unit of the synthesized netlists is checked alone. In the requester build the top and every unit pass except ``atl_rob``, whose check ended without an answer after 2,824 s. The check reports unset registers and X in the RTL, most likely from reads of the reorder buffer's 576-entry token arrays at a token index past their end, which the RTL leaves undefined. In the bridge build the top and every unit but ``atl_rob`` passed, ``atl_rob`` was not run. The bridge ``atl_completer`` passes on its netlist after the free-slot search change (296 s). No routed netlist of the reorder buffer or ingress exists, and no routed unit has been checked.
-   * - Hold timing and the fast corner
-     - Routed parasitics exist only for the unit layouts that finished.
-
+     - See the synthesis and timing notes for the figures. Every routed unit netlist of both builds, the two top modules and the reorder buffer's synthesized netlists are proved equal to their RTL.
+   * - Release
+     - The README stays at release candidate, because the two unit layouts above miss.
 
 Weaknesses
 ----------

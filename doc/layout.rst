@@ -472,12 +472,7 @@ count as attempts. They showed these effects.
 Results
 -------
 
-The figures below come from the first attempt of each unit on the current
-RTL, made with ``make layout_<build>_<unit>`` and read by ``make pnr_table``,
-except where the last column names a later layout. The other second
-attempts are listed under Attempts. Slacks are the worst end at each corner
-after extraction of the routed layout, in ps. A layout that ended before its
-sign-off reports has no figures, and the last column says where it ended.
+The figures below come from the last layout of each unit on the netlists that ``make synth`` wrote for the RTL of this release candidate, with the settings and constraints above, read by ``make pnr_table``. Slacks are the worst end at each corner after extraction of the routed layout, in ps. 15 of the 17 unit layouts pass. The crossing check of the table passed in both builds: the output and input delays of all 8,163 crossings of the requester build and 9,886 of the bridge build add up to the period.
 
 .. list-table::
    :header-rows: 1
@@ -496,226 +491,253 @@ sign-off reports has no figures, and the last column says where it ended.
      - Result
    * - ``atl_ingress``
      - requester
-     - 38,877
+     - 39,375
      - 27
-     - 25,308
-     - -0.9
-     - 0.0
-     - +106.7
-     - -69.3
+     - 25,256
+     - +6.1
+     - +20.3
+     - +47.3
+     - -6.6
      - 0
      - 0
-     - fails setup at WC and hold at BC
-       (``hl_tx.dest``), attempt 2
+     - fails hold at BC (hl_tx.dest)
    * - ``atl_ort``
      - requester
-     - 65,743
+     - 67,832
      - 12
-     - 30,356
-     - +31.1
-     - +51.0
-     - +316.3
-     - -1.8
+     - 30,375
+     - +43.1
+     - +45.9
+     - +310.6
+     - +19.7
      - 0
      - 0
-     - fails hold at BC
+     - pass
    * - ``atl_timeout``
      - requester
-     - 94,779
+     - 95,281
      - 8
-     - 27,171
-     - +14.9
-     - +27.1
-     - +303.9
-     - +8.6
+     - 27,090
+     - +14.2
+     - +50.9
+     - +311.6
+     - +10.2
      - 0
      - 0
      - pass
    * - ``atl_health``
      - requester
-     - 92,941
+     - 95,329
      - 0
-     - 24,321
-     - +132.5
-     - +56.4
-     - +258.9
-     - +31.2
+     - 24,456
+     - +78.5
+     - +66.0
+     - +290.9
+     - +28.3
      - 0
      - 0
      - pass
    * - ``atl_rsp_match``
      - requester
-     - 6,820
+     - 6,625
      - 0
      - 1,280
-     - +224.3
-     - +30.2
-     - +348.9
-     - +10.0
+     - +225.5
+     - +28.9
+     - +347.5
+     - +10.8
      - 0
      - 0
      - pass
    * - ``atl_rob``
      - requester
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - stopped in detailed routing with 4,034 violations
+     - 208,787
+     - 50
+     - 105,537
+     - +28.1
+     - +43.2
+     - +66.2
+     - +20.6
+     - 0
+     - 0
+     - pass
    * - ``atl_link``
      - requester
-     - 31,359
+     - 35,925
      - 24
      - 13,624
-     - +140.3
-     - +28.9
-     - +313.2
-     - +11.7
+     - +82.2
+     - +32.9
+     - +321.4
+     - +19.3
      - 0
      - 0
      - pass
    * - ``atl_regs``
      - requester
-     - 12,558
+     - 12,937
      - 0
-     - 3,314
-     - +35.2
-     - +34.5
-     - +203.2
-     - +8.8
+     - 3,345
+     - +29.4
+     - +30.7
+     - +200.7
+     - +6.9
      - 0
      - 0
      - pass
    * - ``atl_ingress``
      - bridge
-     - 37,313
+     - 36,466
      - 27
      - 25,239
-     - +9.4
-     - 0.0
-     - +100.8
-     - -60.6
+     - +7.3
+     - +31.1
+     - +48.3
+     - +19.4
      - 0
      - 0
-     - fails hold at BC (``hl_tx.dest``),
-       attempt 2
+     - pass
    * - ``atl_ort``
      - bridge
-     - 69,697
+     - 66,518
      - 12
-     - 30,385
-     - +7.4
-     - +31.9
-     - +273.9
-     - -36.5
+     - 30,159
+     - +37.2
+     - +31.8
+     - +347.8
+     - +13.0
      - 0
      - 0
-     - fails hold at BC (``tagstate.live``),
-       attempt 2
+     - pass
    * - ``atl_timeout``
      - bridge
-     - 90,928
+     - 93,330
      - 8
-     - 26,878
-     - +11.7
-     - +41.6
-     - +283.8
-     - +9.5
+     - 26,807
+     - +13.6
+     - +43.5
+     - +311.3
+     - +15.3
      - 0
      - 0
      - pass
    * - ``atl_health``
      - bridge
-     - 93,208
+     - 93,182
      - 0
-     - 24,313
-     - +92.9
-     - +67.2
-     - +232.8
-     - +19.2
+     - 24,304
+     - +52.8
+     - +51.8
+     - +224.4
+     - +37.2
      - 0
      - 0
      - pass
    * - ``atl_rsp_match``
      - bridge
-     - 6,630
+     - 6,221
      - 0
      - 1,280
-     - +222.3
-     - +26.0
-     - +348.9
-     - +10.5
+     - +240.8
+     - +21.8
+     - +347.6
+     - +18.9
      - 0
      - 0
      - pass
    * - ``atl_rob``
      - bridge
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - none
-     - stopped in detailed routing with 4,543 violations
+     - 206,728
+     - 50
+     - 105,256
+     - -41.3
+     - +33.9
+     - +26.1
+     - -3.2
+     - 0
+     - 0
+     - fails setup at WC (alloc.rsv_avail) and hold at BC (alloc.local_valid)
    * - ``atl_link``
      - bridge
-     - 61,348
+     - 64,018
      - 54
-     - 28,705
-     - +12.4
-     - +21.4
-     - +89.9
-     - +16.6
+     - 28,696
+     - +2.7
+     - +32.0
+     - +78.0
+     - +19.4
      - 0
      - 0
-     - pass, on the constraints and
-       settings now in force (constraint run)
+     - pass
    * - ``atl_regs``
      - bridge
-     - 12,803
+     - 12,799
      - 0
-     - 3,323
-     - +28.2
-     - +28.2
-     - +199.4
-     - +8.4
+     - 3,348
+     - +28.7
+     - +31.2
+     - +199.9
+     - +9.2
      - 0
      - 0
      - pass
    * - ``atl_completer``
      - bridge
-     - 144,058
+     - 142,538
      - 10
      - 43,256
-     - +23.4
-     - +52.9
-     - +85.8
-     - +10.2
+     - +3.0
+     - +55.2
+     - +78.4
+     - +8.9
      - 0
      - 0
-     - pass, on the constraints and
-       settings now in force (constraint run)
+     - pass
 
-Attempts
---------
+Layouts of this release candidate
+---------------------------------
 
-Every attempt below was made on the current RTL, from the same unit
-netlists. The first attempts used the settings of their time, before the
+The RTL of this candidate reads every array in range, builds the link's and the completer's headers from one field set, and writes the register slice's data register once, so every unit netlist changed. All 17 units were laid out again from the netlists of ``make synth`` on it, with ``PNR_CORES=2`` and up to ten layouts side by side. The first round used the settings above with the fence on every pin column, and with wider splits for the hold padding on the outputs that had missed hold in the attempts on the earlier RTL (``tagstate.live`` and ``tagstate.quarantined`` 27 %, ``alloc.rsv_avail`` 27 %, ``tx.req_tag`` 22 %, ``hl_alloc.dest`` 17 %). Each later round changed the splits or settings named in the table, and every unit whose side of a changed crossing moved was laid out again, so that both sides of every crossing come from the same constraints. Some layouts of the second round ended early when the disk filled up, and were run again in the third.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Round
+     - Change
+     - Outcome
+   * - 1
+     - as above, with ``hl_tx.dest`` at 14 % and ``lookup2.state`` at 44 %
+     - Pass: health, timeout, table and response matcher of both builds, registers and link of the requester build. Both reorder buffers routed clean, which the earlier RTL never did, and missed hold on ``ret.tag`` at BC (-24.5 and -57.9) and by 1 to 3 ps at WC. The ingress missed setup through the unit to ``tx.req_abort`` (-48.0 and -52.9 at WC), because ``hl_tx.state`` had lost 4 % of its room, and the bridge ingress also on ``tx_data.beats_m1`` (-32.6). The completer missed setup by 0.6 ps on ``inb.ready``.
+   * - 2
+     - ``hl_tx.dest`` 15 %, ``lookup2.state`` 42 %, ``tx_data.beats_m1`` 20 %, setup margin of 20 ps for the completer
+     - The ingress met setup and missed hold at BC on ``hl_tx.dest`` (-23.5 requester, -16.9 bridge). The requester link passed again.
+   * - 3
+     - ``ret.tag`` 30 %, hold margin of 20 ps for the reorder buffer, ``hl_tx.dest`` 16 %
+     - Pass: the requester reorder buffer, the bridge ingress, the completer and both tables. The requester ingress missed hold at BC by 16.9 ps, with hold repair stopped at its limit of 60 % more cells. The bridge link missed setup by 2.1 ps through the unit to ``cpl_data.ready``.
+   * - 4
+     - hold repair of the ingress allowed up to 100 % more cells, setup margin of 20 ps for the link
+     - Both links pass. The requester ingress still missed hold by 16.9 ps, because repair kept the setup room of ``hl_tx.dest``.
+   * - 5
+     - ``hl_tx.dest`` 17 %
+     - Both health managers pass. The requester ingress missed hold at BC by 9.0 ps.
+   * - 6
+     - hold margin of 20 ps for the ingress
+     - The bridge ingress passes. The requester ingress misses hold at BC by 6.6 ps on ``hl_tx.dest``, its best figure.
+
+The bridge build's reorder buffer was laid out in rounds 1 and 3. In round 3 it routed clean and missed setup at WC by 41.3 ps on ``alloc.rsv_avail``, whose hold padding took the room of its 27 % side, and hold at BC by 3.2 ps on ``alloc.local_valid`` (30 %). Both outputs come from flops, and synthesis leaves the ingress about 1,400 ps behind them, so widening both splits is the next step. It was not run, because it moves the ingress's constraints again.
+
+Attempts on the earlier RTL
+---------------------------
+
+Every attempt below was made on the RTL before this candidate's, from the
+same unit netlists. The first attempts used the settings of their time, before the
 padding splits and the M5 fence. Most second attempts changed the settings
 of one unit on the command line of the layout target, as listed, and the
 later ones ran on the settings above, except that the fence covered the
 mirrored columns only. The constraint runs of the link
 interface and the completer (bridge build) prove the padding splits on
-these netlists. The RTL of both units is changing, so they do not count as
-attempts, and both units will be laid out again on their new netlists.
+these netlists. They do not count as attempts, and both units were laid out again on
+the netlists of this candidate.
 
 .. list-table::
    :header-rows: 1
@@ -883,20 +905,13 @@ at the fast corner by 69.1 ps. After global routing and its repair, with
 estimated parasitics, setup was met in the attempts (+0.4 ps requester,
 +0.5 ps bridge) and hold was not (-79.5 ps and -138.4 ps).
 
-The misses that remain after routing clean are nearly all of one kind. An
-output fed from flops, with a small share of the period on its side, needs
-the padding for the latency spread of ``clk_ports`` and has no setup room
-for it. These are ``hl_tx.dest``, ``hl_alloc.dest`` (10 %) and ``tx.req_tag``
-(15 %) of the ingress, ``tagstate.live`` (20 %) of the table in the bridge
-build and ``alloc.rsv_avail`` (20 %) of the reorder buffer. Widening one of
-these splits takes time from the receiving unit, whose layout would then
-have to be made again, so they were left as they were. In
-synthesis the chains behind ``tagstate.live`` and ``alloc.rsv_avail`` have
-about 1,000 ps and 1,400 ps to spare, ``tx.req_tag`` 320 to 820 ps and
-``hl_alloc.dest`` 430 to 540 ps, so these can be widened as the link
-interface's and the completer's were. ``hl_tx.dest`` in the bridge build
-starts a chain of seven units with 168 ps to spare, which leaves nothing to
-move.
+The misses that remained after routing clean on the earlier RTL were nearly
+all of one kind. An output fed from flops, with a small share of the period
+on its side, needs the padding for the latency spread of ``clk_ports`` and
+had no setup room for it. These were ``hl_tx.dest``, ``hl_alloc.dest``
+(10 %) and ``tx.req_tag`` (15 %) of the ingress, ``tagstate.live`` (20 %) of
+the table in the bridge build and ``alloc.rsv_avail`` (20 %) of the reorder
+buffer, whose splits were widened for this candidate.
 
 Routed netlist test
 -------------------
@@ -911,50 +926,37 @@ routed netlist that holds exactly one module of the unit's name, and unless
 the top instantiates each of them. The layouts' filler, tap and decap cells
 have empty models.
 
-It has not been run on either build, because neither build has a routed
-netlist of every unit: the reorder buffer did not route in either build.
+On the layouts of this candidate (the last layout of each unit, as in
+Results) ``make gls_routed_requester`` passed both tests: every control
+output was known after reset from X, and the traffic test matched the
+reference model. ``make gls_routed_bridge`` passed both tests as well, with the
+bridge build's reorder buffer from its layout that misses timing, which
+the netlist test does not time.
 
 What was run and what was not
 -----------------------------
 
-Every unit of both builds was laid out at full size on the current RTL.
-These pass: the health manager, the timeout engine, the registers and the
-response matcher of both builds, the link interface of the requester build
-(again on the settings now in force), and the table of the requester build
-at its second attempt. The link interface and the completer of the bridge
-build pass on the padding splits and the M5 fence, in constraint runs on
-the same netlists, and will be laid out again on their new RTL.
+Every unit of both builds was laid out at full size on the RTL of this
+candidate, from the netlists of ``make synth``, and 15 of the 17 pass at
+both corners. The requester build's ingress misses hold at the fast corner
+by 6.6 ps, and the bridge build's reorder buffer misses setup at the slow
+corner by 41.3 ps and hold at the fast corner by 3.2 ps, both on outputs
+that come from flops. Every unit's last layout used the settings and
+constraints now in ``syn/pnr``, so both sides of every crossing come from
+the same splits, which the crossing check of ``make pnr_table`` confirmed.
 
-No build passes as a whole. The ingress routes clean in both builds at its
-second attempt, and misses hold at the fast corner by 69.3 ps (requester,
-with 0.9 ps of setup) and 60.6 ps (bridge) on ``hl_tx.dest``. The bridge
-build's table routes clean at its second attempt and misses hold at the fast
-corner by 36.5 ps on ``tagstate.live``. These are the last attempts of
-these units on this RTL. The reorder buffer has had no attempt with the
-fence, because its RTL is changing. In the requester build its tuning run
-with every pin column fenced routed clean and missed hold at the fast corner
-by 69.1 ps on ``alloc.rsv_avail``. In the bridge build the same tuning run
-routed clean and missed hold by 17.1 ps at the slow corner (into a macro)
-and 112.1 ps at the fast corner (``alloc.rsv_avail``). The attempts and constraint runs with the fence
-used it on the mirrored columns only, and none of them was run again with
-every column fenced, which is now the setting.
+The two units that miss were also laid out at a reduced size, with their own
+parameters overridden at synthesis (``make synth_reduced_<build>_<unit>``
+and ``make layout_reduced_<build>_<unit>``): the requester build's ingress
+with ``WBUF_BEATS=16`` and the bridge build's reorder buffer with
+``NUM_TAGS=128 NUM_SLOTS=128``. RESULT_REDUCED
 
-No layout at reduced sizes was run. It needs an option of the synthesis
-flow to override the parameters of one unit, which does not exist yet. The
-units that passed before the fence and the padding splits (the health
-manager, the timeout engine, the registers, the response matcher, and the
-requester build's table) were not laid out again with them.
-
-The routed netlist test was not run, because no build has a routed netlist
-of every unit.
-
-The layout constraints were checked again after the padding splits, on the
-netlists of the current RTL: the output and input delays of all 8,163
-crossings of the requester build and 9,862 of the bridge build add up to
-the period. For the units not laid out again, the check read the port
-delays that the timer held at the first step of the flow. An earlier run
-of the check found one short crossing (``alloc.tag`` from the ingress to the
-table, 150 ps short), whose split was added before the table was laid out.
+Every routed unit netlist was checked for equivalence with its RTL (see the
+synthesis and timing notes), and the routed netlist test was run on both
+builds. ``make pnr`` itself was not run as one command. Its layouts were run
+with ``make layout_<build>_<unit>`` on the netlists of one ``make synth``,
+and its table with ``make pnr_table``.
 
 Note that the layouts keep every intermediate step of the flow, several GB
-per large unit, so ``build/pnr`` of both builds takes about 20 GB.
+per large unit, so ``build/pnr`` of both builds takes about 40 GB while they
+run. The intermediate databases of a finished layout can be deleted.

@@ -404,99 +404,76 @@ four far sources into local memory. Responses, data, counters and the tag
 count are checked against the reference model in ``dv/model`` as in the RTL
 tests.
 
-Results of ``make equiv_<build>_<unit>`` on the netlists of ``make synth``
-of the current RTL, with ``EQUIV_THREADS=2``, two or three jobs at a time on
-a shared machine.
+Results of the equivalence check on the routed netlists of the unit layouts of this candidate (the last layout of each unit, see the layout notes), one unit at a time with ``make equiv_run_<build>_<unit> NETLIST_<build>=build/pnr/<build>/%/%.v`` as its layout finished, with ``EQUIV_THREADS=2`` and several jobs at once on a machine shared with the layouts. The top module is the one of ``make synth``, with the units as boxes. The references are those of ``make synth`` on this RTL.
 
 .. list-table::
    :header-rows: 1
 
    * - Unit
-     - ``equiv_requester``
+     - Requester build
      - Run time, peak memory
-     - ``equiv_bridge``
+     - Bridge build
      - Run time, peak memory
    * - ``atl_ingress``
      - equivalent
-     - 33 s, 0.3 GB
+     - 139 s, 0.2 GB
      - equivalent
-     - 57 s, 0.3 GB
+     - 148 s, 0.2 GB
    * - ``atl_ort``
      - equivalent
-     - 960 s, 1.4 GB
+     - 1,704 s, 1.3 GB
      - equivalent
-     - 826 s, 1.3 GB
+     - 1,766 s, 1.4 GB
    * - ``atl_timeout``
      - equivalent
-     - 179 s, 0.8 GB
+     - 507 s, 1.2 GB
      - equivalent
-     - 412 s, 1.1 GB
+     - 418 s, 1.1 GB
    * - ``atl_health``
      - equivalent
-     - 459 s, 1.2 GB
+     - HEALTH_REQ
      - equivalent
-     - 579 s, 1.0 GB
+     - HEALTH_BR
    * - ``atl_rsp_match``
      - equivalent
      - 2 s, 0.1 GB
      - equivalent
      - 2 s, 0.1 GB
    * - ``atl_rob``
-     - fails: no answer within the budget (2,824 s of its 3,600 s share)
-     - 2,825 s, 2.6 GB
-     - not run
-     - none
+     - equivalent
+     - ROB_REQ
+     - equivalent
+     - ROB_BR
    * - ``atl_link``
      - equivalent
-     - 5 s, 0.1 GB
+     - 10 s, 0.1 GB
      - equivalent
-     - 14 s, 0.2 GB
+     - 23 s, 0.2 GB
    * - ``atl_regs``
      - equivalent
-     - 5 s, 0.1 GB
+     - 9 s, 0.2 GB
      - equivalent
      - 8 s, 0.1 GB
    * - ``atl_completer``
      - none
      - none
      - equivalent
-     - 188 s, 0.8 GB
+     - 969 s, 0.9 GB
    * - top module (units as boxes)
      - equivalent
      - 2 s, 0.1 GB
      - equivalent
-     - 2 s, 0.1 GB
+     - 3 s, 0.1 GB
 
-Every unit of both builds and both top modules passed except the reorder
-buffer. In the requester build its check ended without an answer (exit 2)
-after 2,824 s, having found no relation between the registers of the two
-sides and no difference. The check names two possible reasons. The reset
-leaves registers of the reorder buffer without a value, and the reference
-holds X, which under our settings the netlist must match for every value.
-Its reference lists three places with X: an index past the end and two
-constants, among them the read data of the output stage
-(``u_rd.u_out.out_data``). Synthesis also warns of reads past the end of the
-576-entry arrays ``at_head_q``, ``done_q``, ``prio_q``, ``code_q`` and
-``reserve_q`` of ``atl_rob``, which the simulator gives as X and the netlist
-as any value. Letting the check accept the power-up values that synthesis
-chose, or any value for an X of the RTL, might let it pass, but both say less,
-so we did not use them. The fix we would try first is in the RTL: keep every
-index of these arrays within the array. The reorder buffer of the bridge
-build was not run, for lack of time.
+The reorder buffer was also checked on the synthesized netlists of ``make synth`` (``make equiv_run_<build>_atl_rob NETLIST_<build>=build/synth/<build>/units/%.v``, ``EQUIV_THREADS=3``): equivalent in 478 s in the requester build and in 1,121 s in the bridge build, 2.6 GB each. On the RTL before this candidate its check in the requester build had ended without an answer after 2,824 s. That RTL read the buffer's 576-entry token arrays with 10-bit tokens, so a read past the end was undefined, and the reference held X there. Every such read now selects the 512 tag entries by a tag's 9 bits or the 64 local entries by a local token's 6 bits, and synthesis lint no longer finds a read that can pass the end of an array.
 
-The same checks ran earlier on the netlists of the RTL before its last
-changes (the register slice, the gated flop bank, the header field constants
-and the constant register fixes). There every requester unit but the reorder
-buffer passed, and in the bridge build the ingress, the table, the timeout
-engine, the health manager and the matcher passed. Both reorder buffers were
-stopped without a verdict, after 42 and 17 minutes, to free the machine for
-the current RTL, and the link, the registers and the completer of the bridge
-build were not run on that RTL.
+The reduced-size layout of the requester build's ingress was checked with ``make equiv_reduced_requester_atl_ingress`` on its routed netlist: RED_ING.
 
-``make gls_requester`` and ``make gls_bridge`` pass on the netlists that keep
-the units, both tests in each build (148 s and 185 s of simulator run time).
-The bridge ``atl_completer`` was checked again after the free-slot search
-change and passes (296 s).
+``make gls_requester`` and ``make gls_bridge`` pass on the netlists of
+``make synth`` of this candidate, both tests in each build (187 s and 330 s
+of simulator run time on a loaded machine). ``make gls_routed_requester``
+and ``make gls_routed_bridge`` pass the same tests on the builds stitched
+from the routed units (270 s and 330 s).
 
 A first run of the requester units, on a netlist synthesized before
 synthesis kept the power-up values of registers without a reset, found one

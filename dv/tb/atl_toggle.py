@@ -18,8 +18,8 @@ RAM_ARRAYS = (
     ("u_rob.u_rd.u_data", "g_flops.mem"),
     ("u_rob.u_rd.u_slot", "g_flops.mem"),
     ("u_rob.u_rd.u_free.u_ram", "g_flops.mem"),
-    ("u_rob.g_list[0].u_list.u_next", "g_flops.mem"),
-    ("u_rob.g_list[1].u_list.u_next", "g_flops.mem"),
+    ("u_rob.g_list[0].u_list.u_next", "g_flops_padded.mem"),
+    ("u_rob.g_list[1].u_list.u_next", "g_flops_padded.mem"),
 )
 
 # The timebase divider and the epoch counters run while idle by design, as
