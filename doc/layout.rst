@@ -949,7 +949,48 @@ The two units that miss were also laid out at a reduced size, with their own
 parameters overridden at synthesis (``make synth_reduced_<build>_<unit>``
 and ``make layout_reduced_<build>_<unit>``): the requester build's ingress
 with ``WBUF_BEATS=16`` and the bridge build's reorder buffer with
-``NUM_TAGS=128 NUM_SLOTS=128``. RESULT_REDUCED
+``NUM_TAGS=128 NUM_SLOTS=128``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit, build, size
+     - Cells (synthesis, layout)
+     - Macros
+     - Core (um²)
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Result
+   * - ``atl_ingress``, requester, ``WBUF_BEATS=16``
+     - 19,912, 41,940
+     - 27
+     - 24,999
+     - +15.0
+     - +40.8
+     - +55.4
+     - -25.9
+     - 0
+     - fails hold at BC
+   * - ``atl_rob``, bridge, ``NUM_TAGS=128 NUM_SLOTS=128``
+     - 132,910, 162,510
+     - 8
+     - 58,316
+     - +22.2
+     - +40.9
+     - +68.7
+     - +25.9
+     - 0
+     - pass
+
+The reduced reorder buffer has 8 macros instead of 50 and passes. Its ports
+keep their full widths, because the interfaces take their widths from the
+package. The reduced ingress keeps its 27 macros, because its write buffer
+of 16 beats still takes the same 32-word macros, and misses hold on the
+same kind of output as at full size. Its hold miss is a matter of the port's share of the period,
+not of the unit's size.
 
 Every routed unit netlist was checked for equivalence with its RTL (see the
 synthesis and timing notes), and the routed netlist test was run on both
