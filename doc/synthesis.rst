@@ -441,7 +441,7 @@ Results of the equivalence check on the routed netlists of the unit layouts of t
      - 2 s, 0.1 GB
    * - ``atl_rob``
      - equivalent
-     - ROB_REQ
+     - 1,970 s, 1.8 GB
      - equivalent
      - ROB_BR
    * - ``atl_link``
