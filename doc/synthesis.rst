@@ -467,7 +467,7 @@ Results of the equivalence check on the routed netlists of the unit layouts of t
 
 The reorder buffer was also checked on the synthesized netlists of ``make synth`` (``make equiv_run_<build>_atl_rob NETLIST_<build>=build/synth/<build>/units/%.v``, ``EQUIV_THREADS=3``): equivalent in 478 s in the requester build and in 1,121 s in the bridge build, 2.6 GB each. On the RTL before this candidate its check in the requester build had ended without an answer after 2,824 s. That RTL read the buffer's 576-entry token arrays with 10-bit tokens, so a read past the end was undefined, and the reference held X there. Every such read now selects the 512 tag entries by a tag's 9 bits or the 64 local entries by a local token's 6 bits, and synthesis lint no longer finds a read that can pass the end of an array.
 
-The reduced-size layout of the requester build's ingress was checked with ``make equiv_reduced_requester_atl_ingress`` on its routed netlist: equivalent, 37 s, 0.3 GB. The reduced-size layout of the bridge build's reorder buffer passed ``make equiv_reduced_bridge_atl_rob`` on its routed netlist: equivalent, 1054 s, 1.2 GB. On the RTL before this candidate the same size had ended without an answer after 1,945 s.
+The reduced-size layout of the requester build's ingress was checked with ``make equiv_reduced_requester_atl_ingress`` on its routed netlist: equivalent, 37 s, 0.3 GB. The reduced-size layout of the bridge build's reorder buffer passed ``make equiv_reduced_bridge_atl_rob`` on its routed netlist: equivalent, 1,054 s, 1.2 GB. On the RTL before this candidate, the synthesized netlist at that size had ended without an answer after 1,945 s.
 
 ``make gls_requester`` and ``make gls_bridge`` pass on the netlists of
 ``make synth`` of this candidate, both tests in each build (187 s and 330 s
