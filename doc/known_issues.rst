@@ -31,8 +31,6 @@ Missed targets and steps not run
        * bridge ``atl_rob``: -41.3, +33.9, +26.1, -3.2, on ``alloc.rsv_avail`` (setup) and ``alloc.local_valid`` (hold), two outputs fed from flops at 27 % and 30 % of the period. Laid out twice on this RTL and twice on the earlier one. Widening both splits, which synthesis leaves room for, was not run.
 
        The ingress was also laid out at a reduced size (``WBUF_BEATS=16``) and the bridge reorder buffer at ``NUM_TAGS=128 NUM_SLOTS=128``, with ``make layout_reduced_<build>_<unit>``. The layout notes give their figures.
-   * - Equivalence of the netlists (``make equiv_requester``, ``make equiv_bridge``)
-     - See the synthesis and timing notes for the figures. Every routed unit netlist of both builds, the two top modules and the reorder buffer's synthesized netlists are proved equal to their RTL.
    * - Release
      - The README stays at release candidate, because the two unit layouts above miss.
 

@@ -443,7 +443,7 @@ Results of the equivalence check on the routed netlists of the unit layouts of t
      - equivalent
      - 1,970 s, 1.8 GB
      - equivalent
-     - ROB_BR
+     - 1,682 s, 2.1 GB
    * - ``atl_link``
      - equivalent
      - 10 s, 0.1 GB
