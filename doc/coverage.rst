@@ -46,11 +46,11 @@ The figures below come from the run of ``make coverage`` inside ``.ci/run``, ove
      - Lines
      - Branches
    * - common
-     - 150 of 153 (98.0%)
-     - 83 of 84 (98.8%)
+     - 155 of 158 (98.1%)
+     - 85 of 86 (98.8%)
    * - completer
-     - 333 of 335 (99.4%)
-     - 100 of 102 (98.0%)
+     - 313 of 316 (99.1%)
+     - 99 of 102 (97.1%)
    * - health
      - 201 of 201 (100%)
      - 76 of 78 (97.4%)
@@ -58,7 +58,7 @@ The figures below come from the run of ``make coverage`` inside ``.ci/run``, ove
      - 291 of 291 (100%)
      - 120 of 120 (100%)
    * - link
-     - 236 of 236 (100%)
+     - 213 of 213 (100%)
      - 130 of 132 (98.5%)
    * - ort
      - 169 of 169 (100%)
@@ -67,8 +67,8 @@ The figures below come from the run of ``make coverage`` inside ``.ci/run``, ove
      - 331 of 331 (100%)
      - 77 of 80 (96.2%)
    * - rob
-     - 377 of 377 (100%)
-     - 171 of 172 (99.4%)
+     - 391 of 391 (100%)
+     - 180 of 182 (98.9%)
    * - rsp_match
      - 98 of 98 (100%)
      - 32 of 32 (100%)
@@ -76,10 +76,10 @@ The figures below come from the run of ``make coverage`` inside ``.ci/run``, ove
      - 178 of 178 (100%)
      - 82 of 84 (97.6%)
    * - Total
-     - 2,364 of 2,369 (99.8%)
-     - 951 of 964 (98.7%)
+     - 2,340 of 2,346 (99.7%)
+     - 961 of 976 (98.5%)
 
-That run shared the 8 cores with a second ``.ci/run``, a layout and two netlist simulations, so its times are not given.
+That run shared the 8 cores with two equivalence checks, so its times are not given.
 
 Exclusions
 ----------
