@@ -18,5 +18,6 @@ completer_gates_files.f
 ../../rtl/completer/atl_completer_slots.sv
 ../../rtl/completer/atl_completer_lists.sv
 ../../rtl/completer/atl_completer_drain.sv
+atl_formal_clock.sv
 atl_gate_check.sv
 atl_completer_gates.sv

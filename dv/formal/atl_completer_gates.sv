@@ -40,17 +40,7 @@ module atl_completer_gates #(
 );
 
   // Clock on alternate solver steps, inputs from flops
-  logic clk_q = 1'b0;
-
-  (* gclk *)logic step;
-
-  always_ff @(posedge step) begin
-    clk_q <= clk;
-  end
-
-  always @* begin
-    assume (clk != clk_q);
-  end
+  atl_formal_clock u_clock (.clk(clk));
 
   logic                                       rst_n;
   logic                                       alloc;

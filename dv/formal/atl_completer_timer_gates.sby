@@ -17,5 +17,6 @@ completer_timer_gates_files.f
 ../../rtl/common/atl_gated_bank.sv
 ../../rtl/common/atl_fifo.sv
 ../../rtl/completer/atl_completer_timer.sv
+atl_formal_clock.sv
 atl_gate_check.sv
 atl_completer_timer_gates.sv

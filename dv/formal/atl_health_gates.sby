@@ -24,5 +24,6 @@ health_gates_files.f
 ../../rtl/common/atl_clock_gate.sv
 ../../rtl/common/atl_rr_pick.sv
 ../../rtl/health/atl_health.sv
+atl_formal_clock.sv
 atl_gate_check.sv
 atl_health_gates.sv

@@ -15,5 +15,6 @@ ort_gates_files.f
 ../../rtl/pkg/atl_pkg.sv
 ../../rtl/common/atl_clock_gate.sv
 ../../rtl/ort/atl_ort_state.sv
+atl_formal_clock.sv
 atl_gate_check.sv
 atl_ort_gates.sv

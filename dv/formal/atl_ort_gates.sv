@@ -16,17 +16,7 @@ module atl_ort_gates #(
   localparam int unsigned NUM_BANKS = NUM_TAGS / BANK_TAGS;
 
   // Clock on alternate solver steps, inputs from flops
-  logic clk_q = 1'b0;
-
-  (* gclk *)logic step;
-
-  always_ff @(posedge step) begin
-    clk_q <= clk;
-  end
-
-  always @* begin
-    assume (clk != clk_q);
-  end
+  atl_formal_clock u_clock (.clk(clk));
 
   logic                                      rst_n;
   logic                 [      NUM_TAGS-1:0] link_we;

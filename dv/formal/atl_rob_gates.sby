@@ -32,5 +32,6 @@ rob_gates_files.f
 ../../rtl/rob/atl_rob_rd.sv
 ../../rtl/rob/atl_rob_wr.sv
 ../../rtl/rob/atl_rob.sv
+atl_formal_clock.sv
 atl_gate_check.sv
 atl_rob_gates.sv

@@ -24,5 +24,6 @@ timeout_gates_files.f
 ../../rtl/common/atl_rr_pick.sv
 ../../rtl/timeout/atl_timeout_timebase.sv
 ../../rtl/timeout/atl_timeout.sv
+atl_formal_clock.sv
 atl_gate_check.sv
 atl_timeout_gates.sv

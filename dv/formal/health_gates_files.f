@@ -10,5 +10,6 @@ atl_pwr_if.sv
 atl_clock_gate.sv
 atl_rr_pick.sv
 atl_health.sv
+atl_formal_clock.sv
 atl_gate_check.sv
 atl_health_gates.sv

@@ -16,5 +16,6 @@ atl_rob_list.sv
 atl_rob_rd.sv
 atl_rob_wr.sv
 atl_rob.sv
+atl_formal_clock.sv
 atl_gate_check.sv
 atl_rob_gates.sv

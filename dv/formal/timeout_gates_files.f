@@ -10,5 +10,6 @@ atl_gated_bank.sv
 atl_rr_pick.sv
 atl_timeout_timebase.sv
 atl_timeout.sv
+atl_formal_clock.sv
 atl_gate_check.sv
 atl_timeout_gates.sv
