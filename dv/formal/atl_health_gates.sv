@@ -1,4 +1,5 @@
-// Gate proof of the destination health banks, with the latch model of the clock gate
+// Gate proof of the destination health banks, with the latch model of the clock
+// gate, and of the registered lookups against them
 module atl_health_gates #(
     parameter  int unsigned NUM_DEST = 8,
     parameter  int unsigned BANK_W   = 4,
@@ -15,7 +16,7 @@ module atl_health_gates #(
     input atl_pkg::health_cmd_e                                      cmd_kind_free,
     input logic                 [            DEST_W-1:0]             cmd_dest_free,
     input logic                 [            DEST_W-1:0]             rd_dest_free,
-    input logic                 [                   2:0][DEST_W-1:0] lookup_dest_free,
+    input logic                 [                   3:0][DEST_W-1:0] lookup_dest_free,
     input logic                                                      walk_done_valid_free,
     input logic                 [            DEST_W-1:0]             walk_done_dest_free,
     input atl_pkg::walk_kind_e                                       walk_done_kind_free,
@@ -39,6 +40,7 @@ module atl_health_gates #(
   atl_hlookup_if #(.NUM_DEST(NUM_DEST)) lookup0 ();
   atl_hlookup_if #(.NUM_DEST(NUM_DEST)) lookup1 ();
   atl_hlookup_if #(.NUM_DEST(NUM_DEST)) lookup2 ();
+  atl_hlookup_if #(.NUM_DEST(NUM_DEST)) lookup3 ();
   atl_walk_if #(.NUM_DEST(NUM_DEST)) walk ();
   atl_drain_if #(.NUM_DEST(NUM_DEST)) drain ();
   atl_tick_if timebase ();
@@ -59,6 +61,7 @@ module atl_health_gates #(
     lookup0.dest         <= lookup_dest_free[0];
     lookup1.dest         <= lookup_dest_free[1];
     lookup2.dest         <= lookup_dest_free[2];
+    lookup3.dest         <= lookup_dest_free[3];
     walk.done_valid      <= walk_done_valid_free;
     walk.done_dest       <= walk_done_dest_free;
     walk.done_kind       <= walk_done_kind_free;
@@ -84,6 +87,7 @@ module atl_health_gates #(
       .lookup0      (lookup0),
       .lookup1      (lookup1),
       .lookup2      (lookup2),
+      .lookup3      (lookup3),
       .walk         (walk),
       .drain        (drain),
       .timebase     (timebase),
@@ -150,5 +154,30 @@ module atl_health_gates #(
       .write    (write),
       .group_clk(bank_clk)
   );
+
+  // Lookup answers against the banks
+  //
+  // An answer seen after an edge must be the bank's state, after that same
+  // edge, of the destination presented before it.
+  localparam int unsigned NUM_LOOKUPS = 4;
+
+  logic                                               lookup_past_valid = 1'b0;
+  logic                 [NUM_LOOKUPS-1:0][DEST_W-1:0] lookup_presented;
+  atl_pkg::dest_state_e [NUM_LOOKUPS-1:0]             lookup_state;
+
+  assign lookup_state = {lookup3.state, lookup2.state, lookup1.state, lookup0.state};
+
+  always_ff @(posedge clk) begin
+    lookup_past_valid <= 1'b1;
+    lookup_presented  <= {lookup3.dest, lookup2.dest, lookup1.dest, lookup0.dest};
+  end
+
+  for (genvar p = 0; p < NUM_LOOKUPS; p++) begin : g_lookup
+    always @* begin
+      if (lookup_past_valid) begin
+        a_lookup_current : assert (lookup_state[p] == u_health.dest_state[lookup_presented[p]]);
+      end
+    end
+  end
 
 endmodule

@@ -1,12 +1,15 @@
 // Assertions bound to atl_health
 module atl_health_chk #(
-    parameter  int unsigned NUM_DEST = atl_pkg::NUM_DEST,
-    localparam int unsigned DEST_W   = $clog2(NUM_DEST)
+    parameter  int unsigned NUM_DEST    = atl_pkg::NUM_DEST,
+    parameter  int unsigned NUM_LOOKUPS = 4,
+    localparam int unsigned DEST_W      = $clog2(NUM_DEST)
 ) (
     input logic                                                       clk,
     input logic                                                       rst_n,
     input atl_pkg::dest_state_e [           NUM_DEST-1:0]             dest_state,
     input logic                 [           NUM_DEST-1:0]             walk_busy,
+    input logic                 [        NUM_LOOKUPS-1:0][DEST_W-1:0] lookup_dest,
+    input atl_pkg::dest_state_e [        NUM_LOOKUPS-1:0]             lookup_state,
     input logic                                                       cmd_valid,
     input logic                                                       cmd_done,
     input logic                                                       cmd_refused,
@@ -92,6 +95,27 @@ module atl_health_chk #(
   a_drop_for_answer :
   assert property (answer_valid && !(|answer_taken) |=> drain_dropped);
 
+  // Every lookup answer is the state that its destination has in the cycle
+  // the answer is seen. A client can present an unknown destination while it
+  // holds no request, because its destination registers are not reset, so
+  // those cycles are skipped.
+  for (genvar p = 0; p < NUM_LOOKUPS; p++) begin : g_lookup
+    logic                 [DEST_W-1:0] presented;
+    atl_pkg::dest_state_e              state_presented;
+
+    always_ff @(posedge clk) begin
+      presented       <= lookup_dest[p];
+      state_presented <= dest_state[lookup_dest[p]];
+    end
+
+    a_lookup_current :
+    assert property (!$isunknown(presented) |-> lookup_state[p] == dest_state[presented]);
+
+    // Answers that differ from the state the destination had when presented
+    c_lookup_forwarded :
+    cover property (lookup_state[p] != state_presented);
+  end
+
   // Coverage
   c_drain_dropped :
   cover property (drain_dropped);
@@ -109,6 +133,8 @@ bind atl_health atl_health_chk #(
     .rst_n         (rst_n),
     .dest_state    (dest_state),
     .walk_busy     (walk_busy),
+    .lookup_dest   ({lookup3.dest, lookup2.dest, lookup1.dest, lookup0.dest}),
+    .lookup_state  ({lookup3.state, lookup2.state, lookup1.state, lookup0.state}),
     .cmd_valid     (hcmd.cmd_valid),
     .cmd_done      (hcmd.cmd_done),
     .cmd_refused   (hcmd.cmd_refused),

@@ -1,9 +1,11 @@
 // Destination health manager. We keep each destination's state, strike count
 // and walk flags in clock-gated flop banks and apply strikes, clears, software
-// commands and drain events in one update stage per cycle. Failures are queued
-// as per-destination flags and reported one per cycle as an abort walk, a log
-// record and an event. Drains run in four slots, each with a marker, a timeout
-// and a release walk that must finish before the destination is healthy again.
+// commands and drain events in one update stage per cycle, and the four lookup
+// ports answer from flops that already hold the result of that update. Failures
+// are queued as per-destination flags and reported one per cycle as an abort
+// walk, a log record and an event. Drains run in four slots, each with a marker,
+// a timeout and a release walk that must finish before the destination is
+// healthy again.
 module atl_health #(
     parameter  int unsigned NUM_DEST = atl_pkg::NUM_DEST,
     parameter  int unsigned BANK_W   = 32,
@@ -17,6 +19,7 @@ module atl_health #(
            atl_hlookup_if.health lookup0,
            atl_hlookup_if.health lookup1,
            atl_hlookup_if.health lookup2,
+           atl_hlookup_if.health lookup3,
            atl_walk_if.health    walk,
            atl_drain_if.health   drain,
            atl_tick_if.client    timebase,
@@ -32,6 +35,7 @@ module atl_health #(
   localparam int unsigned DRAIN_IDX_W = $clog2(NUM_DRAINS);
   localparam int unsigned TIMER_W = 16;
   localparam int unsigned SUSPECT_BACKLOG_W = DEST_W + 1;
+  localparam int unsigned NUM_LOOKUPS = 4;
   localparam logic [STRIKE_W-1:0] STRIKE_MAX = '1;
 
   typedef enum logic [2:0] {
@@ -254,6 +258,30 @@ module atl_health #(
   assign release_request = release_req_any;
   assign release_dest    = drain_dest[release_req_slot];
 
+  // Next state of one destination
+  //
+  // The banks and the lookups both take their next state from here, so a
+  // lookup answer is exactly what the bank holds in the next cycle.
+  function automatic dest_state_e state_after(input dest_state_e old_state, input logic ctrl_hit,
+                                              input logic clear_hit, input logic [1:0] strike_hit,
+                                              input dest_state_e ctrl_new,
+                                              input dest_state_e [1:0] strike_new);
+    dest_state_e next_state;
+    next_state = old_state;
+    if (ctrl_hit) begin
+      next_state = ctrl_new;
+    end else if (clear_hit) begin
+      if (old_state == DEST_SUSPECT) begin
+        next_state = DEST_HEALTHY;
+      end
+    end else if (strike_hit[0]) begin
+      next_state = strike_new[0];
+    end else if (strike_hit[1]) begin
+      next_state = strike_new[1];
+    end
+    return next_state;
+  endfunction
+
   // Per-destination update in gated banks
   //
   // Plain gates here, as commands, strikes, clears, reports and walks all write an entry.
@@ -307,21 +335,19 @@ module atl_health #(
           bank_busy[i]    <= 1'b0;
           bank_pending[i] <= 1'b0;
         end else if (hit_any[i]) begin
+          bank_state[i] <= state_after(
+              bank_state[i], hit_ctrl[i], hit_clear[i], hit_strike[i], ctrl_state, strike_state
+          );
+
           if (hit_ctrl[i]) begin
-            bank_state[i] <= ctrl_state;
             if (ctrl_zero_strikes) begin
               bank_strikes[i] <= '0;
             end
           end else if (hit_clear[i]) begin
             bank_strikes[i] <= '0;
-            if (bank_state[i] == DEST_SUSPECT) begin
-              bank_state[i] <= DEST_HEALTHY;
-            end
           end else if (hit_strike[i][0]) begin
-            bank_state[i]   <= strike_state[0];
             bank_strikes[i] <= strike_total[0];
           end else if (hit_strike[i][1]) begin
-            bank_state[i]   <= strike_state[1];
             bank_strikes[i] <= strike_total[1];
           end
 
@@ -346,6 +372,48 @@ module atl_health #(
     assign walk_busy[b*BANK_W+:BANK_W]    = bank_busy;
     assign fail_pending[b*BANK_W+:BANK_W] = bank_pending;
   end
+
+  // Registered lookups
+  //
+  // Each answer loads the state that its destination has after this cycle's
+  // update, with the bank's own hits forwarded. It loads only when it changes,
+  // so a port that keeps its destination and sees no update stays still.
+  logic        [NUM_LOOKUPS-1:0][DEST_W-1:0] lookup_dest;
+  dest_state_e [NUM_LOOKUPS-1:0]             lookup_next;
+  dest_state_e [NUM_LOOKUPS-1:0]             lookup_state_q;
+
+  assign lookup_dest[0] = lookup0.dest;
+  assign lookup_dest[1] = lookup1.dest;
+  assign lookup_dest[2] = lookup2.dest;
+  assign lookup_dest[3] = lookup3.dest;
+
+  for (genvar p = 0; p < NUM_LOOKUPS; p++) begin : g_lookup
+    logic       ctrl_hit;
+    logic       clear_hit;
+    logic [1:0] strike_hit;
+
+    assign ctrl_hit = ctrl_apply & (ctrl_dest == lookup_dest[p]);
+    assign clear_hit = clear_apply & (clear_dest_q == lookup_dest[p]);
+    assign strike_hit[0] = strike_apply[0] & (strike_dest_q[0] == lookup_dest[p]);
+    assign strike_hit[1] = strike_apply[1] & (strike_dest_q[1] == lookup_dest[p]);
+
+    assign lookup_next[p] = state_after(
+        dest_state[lookup_dest[p]], ctrl_hit, clear_hit, strike_hit, ctrl_state, strike_state
+    );
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        lookup_state_q[p] <= DEST_HEALTHY;
+      end else if (lookup_next[p] != lookup_state_q[p]) begin
+        lookup_state_q[p] <= lookup_next[p];
+      end
+    end
+  end
+
+  assign lookup0.state = lookup_state_q[0];
+  assign lookup1.state = lookup_state_q[1];
+  assign lookup2.state = lookup_state_q[2];
+  assign lookup3.state = lookup_state_q[3];
 
   // Drain marker to ingress, held stable until taken
   logic                   marker_any;
@@ -515,10 +583,6 @@ module atl_health #(
   end
 
   assign pwr.drain_busy = |hcmd.drains_busy;
-
-  assign lookup0.state  = dest_state[lookup0.dest];
-  assign lookup1.state  = dest_state[lookup1.dest];
-  assign lookup2.state  = dest_state[lookup2.dest];
 
   // Events; two destinations can turn SUSPECT in one cycle, so the extra
   // pulse waits in a backlog counter.

@@ -30,9 +30,11 @@ module atl_health_tb #(
     input  logic [             DEST_W-1:0] lookup_dest0,
     input  logic [             DEST_W-1:0] lookup_dest1,
     input  logic [             DEST_W-1:0] lookup_dest2,
+    input  logic [             DEST_W-1:0] lookup_dest3,
     output logic [                    1:0] lookup_state0,
     output logic [                    1:0] lookup_state1,
     output logic [                    1:0] lookup_state2,
+    output logic [                    1:0] lookup_state3,
     output logic                           walk_req_valid,
     output logic [             DEST_W-1:0] walk_req_dest,
     output logic                           walk_req_kind,
@@ -69,6 +71,7 @@ module atl_health_tb #(
   atl_hlookup_if #(.NUM_DEST(NUM_DEST)) lookup0 ();
   atl_hlookup_if #(.NUM_DEST(NUM_DEST)) lookup1 ();
   atl_hlookup_if #(.NUM_DEST(NUM_DEST)) lookup2 ();
+  atl_hlookup_if #(.NUM_DEST(NUM_DEST)) lookup3 ();
   atl_walk_if #(.NUM_DEST(NUM_DEST)) walk ();
   atl_drain_if #(.NUM_DEST(NUM_DEST)) drain ();
   atl_tick_if timebase ();
@@ -107,9 +110,11 @@ module atl_health_tb #(
   assign lookup0.dest = lookup_dest0;
   assign lookup1.dest = lookup_dest1;
   assign lookup2.dest = lookup_dest2;
+  assign lookup3.dest = lookup_dest3;
   assign lookup_state0 = lookup0.state;
   assign lookup_state1 = lookup1.state;
   assign lookup_state2 = lookup2.state;
+  assign lookup_state3 = lookup3.state;
 
   assign walk_req_valid = walk.req_valid;
   assign walk_req_dest = walk.req_dest;
@@ -162,6 +167,7 @@ module atl_health_tb #(
       .lookup0      (lookup0),
       .lookup1      (lookup1),
       .lookup2      (lookup2),
+      .lookup3      (lookup3),
       .walk         (walk),
       .drain        (drain),
       .timebase     (timebase),

@@ -8,6 +8,7 @@ from cocotb.triggers import FallingEdge, Timer
 
 NUM_DEST = 1024
 NUM_DRAINS = 4
+NUM_LOOKUPS = 4
 STRIKE_MAX = 15
 
 HEALTHY, SUSPECT, FAILED, DRAINING = 0, 1, 2, 3
@@ -22,7 +23,9 @@ class HealthModel:
     Strikes and clears take effect one cycle after their input and commands in
     their own cycle. Where several hit one destination in the same update, a
     command wins over a clear and a clear over strikes. Two strikes on one
-    destination add two.
+    destination add two. In a cycle without a command, a drain slot can return
+    its destination to HEALTHY (release walk done, strikes cleared) or to FAILED
+    (drain timed out), and it then takes the command's place.
     """
 
     def __init__(self, suspect_threshold, fail_threshold):
@@ -41,10 +44,17 @@ class HealthModel:
             return state in (HEALTHY, SUSPECT)
         return state == FAILED and not walk_busy and slot_free
 
-    def update(self, strikes, clear, cmd):
-        """strikes and clear arrived a cycle ago, cmd is of this cycle."""
+    def update(self, strikes, clear, cmd, slot_event=None):
+        """strikes and clear arrived a cycle ago, cmd is of this cycle, and
+        slot_event is a drain slot's (dest, new state) in a cycle without cmd."""
         ctrl_dest = None
         refused = None
+        if slot_event is not None:
+            assert cmd is None
+            ctrl_dest, state = slot_event
+            self.state[ctrl_dest] = state
+            if state == HEALTHY:
+                self.strikes[ctrl_dest] = 0
         if cmd is not None:
             kind, dest = cmd
             if self.command(kind, dest):
@@ -56,6 +66,8 @@ class HealthModel:
                 elif kind == CLEAR:
                     self.state[dest] = HEALTHY
                     self.strikes[dest] = 0
+                else:
+                    self.state[dest] = DRAINING
             else:
                 refused = True
                 self.refusals += 1
@@ -120,7 +132,7 @@ class Bench:
         dut.session.value = 6
         for name in ("tick", "lp_block", "strike_valid", "strike_dest0", "strike_dest1", "clear_valid",
                      "clear_dest", "cmd_valid", "cmd_kind", "cmd_dest", "rd_dest",
-                     "lookup_dest0", "lookup_dest1", "lookup_dest2",
+                     "lookup_dest0", "lookup_dest1", "lookup_dest2", "lookup_dest3",
                      "walk_done_valid", "walk_done_dest", "walk_done_kind", "marker_ready",
                      "answer_valid", "answer_src", "answer_num", "answer_session"):
             getattr(dut, name).value = 0
@@ -215,6 +227,83 @@ async def expect(bench, dest, state, strikes=None):
         assert got_strikes == strikes, f"dest {dest}: {got_strikes} strikes, expected {strikes}"
 
 
+class Lockstep:
+    """Runs the bench and the model cycle by cycle and checks every lookup answer.
+
+    A destination presented on a lookup port in cycle t must be answered in
+    cycle t+1 with its state in cycle t+1, that is with the model's state after
+    the update of cycle t. The drain events of the update of cycle t are seen
+    in cycle t+1, so each update is made in the model a cycle late, once its
+    answers are due. Answers that differ from the state the destination had
+    when it was presented are kept in forwarded as (cycle, port, dest, state).
+    """
+
+    def __init__(self, bench, fresh=False):
+        self.bench = bench
+        self.model = bench.model
+        self.history = []
+        self.drain_dest = None
+        self.checked = 0
+        self.forwarded = []
+        self.commands = 0
+        # Right after start() every answer is for dest 0, which is HEALTHY
+        self.expected = [HEALTHY] * NUM_LOOKUPS if fresh else None
+
+    async def cycle(self, lookups, strikes=(None, None), clear=None, cmd=None):
+        bench = self.bench
+        dut = bench.dut
+        values = {f"lookup_dest{port}": dest for port, dest in enumerate(lookups)}
+        mask = sum(1 << port for port, dest in enumerate(strikes) if dest is not None)
+        values["strike_valid"] = mask
+        for port, dest in enumerate(strikes):
+            if dest is not None:
+                values[f"strike_dest{port}"] = dest
+        if clear is not None:
+            values.update(clear_valid=1, clear_dest=clear)
+        if cmd is not None:
+            values.update(cmd_valid=1, cmd_kind=cmd[0], cmd_dest=cmd[1])
+        bench.drive(**values)
+        refusals = len(bench.refused)
+        await bench.step()
+        got = answers(dut)
+        slot_event = None
+        if int(dut.evt_drain_done.value):
+            slot_event = (self.drain_dest, HEALTHY)
+        elif int(dut.evt_drain_timeout.value):
+            slot_event = (self.drain_dest, FAILED)
+
+        # Update of the cycle before, then its answers
+        if self.history:
+            last = self.history[-1]
+            registered = self.history[-2] if len(self.history) > 1 else dict(strikes=[], clear=None)
+            before = [self.model.state[dest] for dest in last["lookups"]]
+            refused = self.model.update(registered["strikes"], registered["clear"], last["cmd"],
+                                        slot_event)
+            if last["cmd"] is not None:
+                assert len(bench.refused) == refusals + 1
+                assert bool(bench.refused[-1]) == refused, f"cycle {bench.cycle}: command {last['cmd']}"
+                self.commands += 1
+            self.expected = [self.model.state[dest] for dest in last["lookups"]]
+            for port, dest in enumerate(last["lookups"]):
+                if self.expected[port] != before[port]:
+                    self.forwarded.append((bench.cycle - 2, port, dest, self.expected[port]))
+        else:
+            assert slot_event is None
+        if self.expected is not None:
+            for port in range(NUM_LOOKUPS):
+                assert got[port] == self.expected[port], (
+                    f"cycle {bench.cycle - 1} port {port}: answer {got[port]}, "
+                    f"expected {self.expected[port]}")
+            self.checked += NUM_LOOKUPS
+        self.history.append(dict(lookups=list(lookups), cmd=cmd, clear=clear,
+                                 strikes=[dest for dest in strikes if dest is not None]))
+        self.history = self.history[-2:]
+
+    async def run(self, cycles, pattern):
+        for _ in range(cycles):
+            await self.cycle(pattern(self.bench.cycle))
+
+
 @cocotb.test()
 async def test_thresholds(dut):
     """SUSPECT and FAILED at their thresholds, one report per failure, saturation."""
@@ -284,45 +373,24 @@ async def test_same_cycle(dut):
 
 @cocotb.test()
 async def test_random_against_model(dut):
-    """Random strikes, clears and commands on a few destinations follow the model."""
+    """Random strikes, clears and commands on a few destinations follow the model, and
+    four lookups on random destinations get each destination's state as of their answer."""
     bench = Bench(dut, suspect_threshold=4, fail_threshold=9, seed=17)
     await bench.start()
     bench.auto_walk_delay = 30
+    lockstep = Lockstep(bench, fresh=True)
     model = bench.model
     rng = bench.rng
     dests = [0, 1, 2, 31, 32, 33, 500, 1023]
-    previous = ([], None)
     for _ in range(4000):
-        strikes = []
-        mask = 0
-        for port in range(2):
-            if rng.random() < 0.35:
-                mask |= 1 << port
-                strikes.append(rng.choice(dests))
-        values = dict(strike_valid=mask)
-        if mask & 1:
-            values["strike_dest0"] = strikes[0]
-        if mask & 2:
-            values["strike_dest1"] = strikes[-1]
-        clear = None
-        if rng.random() < 0.08:
-            clear = rng.choice(dests)
-            values.update(clear_valid=1, clear_dest=clear)
+        strikes = [rng.choice(dests) if rng.random() < 0.35 else None for _ in range(2)]
+        clear = rng.choice(dests) if rng.random() < 0.08 else None
         cmd = None
         if rng.random() < 0.03:
             cmd = (rng.choice((FORCE_FAIL, CLEAR)), rng.choice(dests))
-            values.update(cmd_valid=1, cmd_kind=cmd[0], cmd_dest=cmd[1])
-        lookups = [rng.choice(dests) for _ in range(3)]
-        for port, dest in enumerate(lookups):
-            values[f"lookup_dest{port}"] = dest
-        bench.drive(**values)
-        await bench.step()
-        for port, dest in enumerate(lookups):
-            got = int(getattr(dut, f"lookup_state{port}").value)
-            assert got == model.state[dest], f"cycle {bench.cycle} dest {dest}: {got}"
-        model.update(previous[0], previous[1], cmd)
-        previous = (strikes, clear)
-    model.update(previous[0], previous[1], None)
+        lookups = [rng.choice(dests) for _ in range(NUM_LOOKUPS)]
+        await lockstep.cycle(lookups, strikes, clear, cmd)
+    await lockstep.run(3, lambda cycle: [dests[cycle % len(dests)]] * NUM_LOOKUPS)
     await bench.run(100)
 
     for dest in range(NUM_DEST):
@@ -334,8 +402,10 @@ async def test_random_against_model(dut):
     assert bench.events["failed"] == len(model.failures)
     assert bench.events["suspect"] == model.suspects
     assert sum(bench.refused) == model.refusals
-    dut._log.info("%d failures, %d suspects, %d refusals", len(model.failures),
-                  model.suspects, model.refusals)
+    assert lockstep.forwarded, "no lookup met a change in the cycle it was presented"
+    dut._log.info("%d failures, %d suspects, %d refusals, %d answers, %d forwarded",
+                  len(model.failures), model.suspects, model.refusals, lockstep.checked,
+                  len(lockstep.forwarded))
 
 
 async def fail_and_walk(bench, dest):
@@ -618,3 +688,219 @@ async def test_drain_dropped_pulse(dut):
     await answer(dests[0], 0, dropped=False)
     assert bench.walk_requests[-1][1:] == (dests[0], WALK_RELEASE)
     assert len(bench.drops) == 6
+
+
+def answers(dut):
+    return [int(getattr(dut, f"lookup_state{port}").value) for port in range(NUM_LOOKUPS)]
+
+
+async def check_records(bench, dests):
+    for dest in dests:
+        state, strikes, _ = await bench.read(dest)
+        assert (state, strikes) == (bench.model.state[dest], bench.model.strikes[dest]), f"dest {dest}"
+
+
+def same_dest(dest):
+    return lambda cycle: [dest] * NUM_LOOKUPS
+
+
+def alternating(dest, other):
+    """Every port changes its destination every cycle, ports 1 and 3 a cycle behind 0 and 2."""
+    return lambda cycle: [dest if (cycle + port) % 2 == 0 else other for port in range(NUM_LOOKUPS)]
+
+
+async def around(lockstep, pattern, **inputs):
+    """Lookups by pattern for two cycles, the cycle with the inputs and three more."""
+    await lockstep.run(2, pattern)
+    start = lockstep.bench.cycle
+    await lockstep.cycle(pattern(start), **inputs)
+    await lockstep.run(3, pattern)
+    return start
+
+
+def check_forwarded(lockstep, pattern, dest, state, cycle, since=0):
+    """Exactly the ports that presented dest in cycle saw its change to state in their answer."""
+    seen = {(at, port) for at, port, got_dest, got_state in lockstep.forwarded
+            if got_dest == dest and got_state == state and at >= since}
+    wanted = {(cycle, port) for port, presented in enumerate(pattern(cycle)) if presented == dest}
+    assert wanted, "no port presented the destination in the cycle of its change"
+    assert seen == wanted, f"dest {dest} to {state}: answers {sorted(seen)}, expected {sorted(wanted)}"
+    assert lockstep.model.state[dest] == state
+
+
+async def prepare_strikes(lockstep, dest, count, quiet):
+    for _ in range(count):
+        await lockstep.cycle([quiet] * NUM_LOOKUPS, strikes=(dest, None))
+    await lockstep.run(2, same_dest(quiet))
+
+
+async def fail_and_walk_lockstep(lockstep, dest, quiet):
+    bench = lockstep.bench
+    await lockstep.cycle([quiet] * NUM_LOOKUPS, cmd=(FORCE_FAIL, dest))
+    for _ in range(10):
+        if any(request[1:] == (dest, WALK_ABORT) for request in bench.walk_requests):
+            break
+        await lockstep.run(1, same_dest(quiet))
+    else:
+        assert False, f"no abort walk for dest {dest}"
+    bench.walk_done_queue.append((bench.cycle, dest, WALK_ABORT))
+    await lockstep.run(3, same_dest(quiet))
+
+
+async def wait_event(lockstep, key, pattern, limit):
+    bench = lockstep.bench
+    count = len(bench.event_cycles[key])
+    for _ in range(limit):
+        await lockstep.run(1, pattern)
+        if len(bench.event_cycles[key]) > count:
+            await lockstep.run(3, pattern)
+            return bench.event_cycles[key][count]
+    assert False, f"no {key} event in {limit} cycles"
+
+
+@cocotb.test()
+async def test_lookup_every_change(dut):
+    """A lookup presented in the cycle of every kind of change gets the new state, with the
+    destination on all four ports and with every port changing its destination every cycle."""
+    bench = Bench(dut, suspect_threshold=2, fail_threshold=4, timeout_ticks=6, seed=3)
+    await bench.start()
+    lockstep = Lockstep(bench, fresh=True)
+    quiet = 900
+
+    for base, shape in ((100, "same"), (200, "alternating")):
+        def pattern(dest):
+            return same_dest(dest) if shape == "same" else alternating(dest, quiet)
+
+        # Force fail
+        dest = base
+        cycle = await around(lockstep, pattern(dest), cmd=(FORCE_FAIL, dest))
+        check_forwarded(lockstep, pattern(dest), dest, FAILED, cycle)
+
+        # Strike fail on port 0, then on port 1 beside a strike that only counts
+        dest = base + 1
+        await prepare_strikes(lockstep, dest, 3, quiet)
+        cycle = await around(lockstep, pattern(dest), strikes=(dest, None))
+        check_forwarded(lockstep, pattern(dest), dest, FAILED, cycle + 1)
+
+        dest = base + 2
+        await prepare_strikes(lockstep, dest, 3, quiet)
+        cycle = await around(lockstep, pattern(dest), strikes=(base + 9, dest))
+        check_forwarded(lockstep, pattern(dest), dest, FAILED, cycle + 1)
+        assert lockstep.model.strikes[base + 9] == 1
+
+        # Two strikes on one destination
+        dest = base + 3
+        await prepare_strikes(lockstep, dest, 2, quiet)
+        assert lockstep.model.state[dest] == SUSPECT
+        cycle = await around(lockstep, pattern(dest), strikes=(dest, dest))
+        check_forwarded(lockstep, pattern(dest), dest, FAILED, cycle + 1)
+
+        # Clear of a SUSPECT destination
+        dest = base + 4
+        await prepare_strikes(lockstep, dest, 2, quiet)
+        cycle = await around(lockstep, pattern(dest), clear=dest)
+        check_forwarded(lockstep, pattern(dest), dest, HEALTHY, cycle + 1)
+
+        # Drain start, then the release walk's end
+        dest = base + 5
+        await fail_and_walk_lockstep(lockstep, dest, quiet)
+        lockstep.drain_dest = dest
+        cycle = await around(lockstep, pattern(dest), cmd=(START_DRAIN, dest))
+        check_forwarded(lockstep, pattern(dest), dest, DRAINING, cycle)
+        assert bench.markers[-1][1:] == (dest, 0)
+        bench.drive(answer_valid=1, answer_src=dest, answer_num=0, answer_session=6)
+        await lockstep.run(4, pattern(dest))
+        assert bench.walk_requests[-1][1:] == (dest, WALK_RELEASE)
+        walk_done = bench.cycle + 2
+        bench.walk_done_queue.append((walk_done, dest, WALK_RELEASE))
+        event = await wait_event(lockstep, "drain_done", pattern(dest), 20)
+        assert 1 <= event - walk_done <= 4, f"HEALTHY {event - walk_done} cycles after the walk"
+        check_forwarded(lockstep, pattern(dest), dest, HEALTHY, event - 1)
+
+        # Drain timeout
+        dest = base + 6
+        await fail_and_walk_lockstep(lockstep, dest, quiet)
+        lockstep.drain_dest = dest
+        start = await around(lockstep, pattern(dest), cmd=(START_DRAIN, dest))
+        event = await wait_event(lockstep, "drain_timeout", pattern(dest), 200)
+        check_forwarded(lockstep, pattern(dest), dest, FAILED, event - 1, since=start)
+        lockstep.drain_dest = None
+
+    assert lockstep.commands >= 8
+    await check_records(bench, [base + offset for base in (100, 200) for offset in range(10)])
+    dut._log.info("%d answers checked, %d forwarded", lockstep.checked, len(lockstep.forwarded))
+
+
+@cocotb.test()
+async def test_lookup_one_update(dut):
+    """Changes from every source in one update, each destination on its own port, and
+    changes that lose to a command or a clear on the same destination."""
+    bench = Bench(dut, suspect_threshold=2, fail_threshold=4, seed=5)
+    await bench.start()
+    lockstep = Lockstep(bench, fresh=True)
+    quiet = 900
+
+    for order, base in (((0, 1, 2, 3), 300), ((3, 2, 1, 0), 400)):
+        forced, struck0, struck1, cleared = base, base + 1, base + 2, base + 3
+        for dest in (struck0, struck1):
+            await prepare_strikes(lockstep, dest, 3, quiet)
+        await prepare_strikes(lockstep, cleared, 2, quiet)
+        dests = [(forced, struck0, struck1, cleared)[index] for index in order]
+
+        def pattern(cycle, dests=dests):
+            return dests
+
+        await lockstep.cycle(dests, strikes=(struck0, struck1), clear=cleared)
+        cycle = bench.cycle
+        await lockstep.cycle(dests, cmd=(FORCE_FAIL, forced))
+        await lockstep.run(3, pattern)
+        for dest, state in ((forced, FAILED), (struck0, FAILED), (struck1, FAILED),
+                            (cleared, HEALTHY)):
+            check_forwarded(lockstep, pattern, dest, state, cycle)
+
+    # A command and a clear beat strikes that would fail the destination
+    commanded, cleared = 500, 501
+    for dest in (commanded, cleared):
+        await prepare_strikes(lockstep, dest, 3, quiet)
+    dests = [commanded, cleared, commanded, cleared]
+    await lockstep.cycle(dests, strikes=(commanded, cleared), clear=cleared)
+    cycle = bench.cycle
+    await lockstep.cycle(dests, cmd=(CLEAR, commanded))
+    await lockstep.run(3, lambda cycle: dests)
+    check_forwarded(lockstep, lambda cycle: dests, commanded, HEALTHY, cycle)
+    check_forwarded(lockstep, lambda cycle: dests, cleared, HEALTHY, cycle)
+    assert lockstep.model.strikes[commanded] == 0 and lockstep.model.strikes[cleared] == 0
+    await check_records(bench, [300, 301, 302, 303, 400, 401, 402, 403, commanded, cleared])
+
+
+@cocotb.test()
+async def test_lookup_reset(dut):
+    """Lookups during a reset answer HEALTHY, and a change in the first cycle after the reset
+    reaches a lookup presented in that cycle."""
+    bench = Bench(dut)
+    await bench.start()
+    dest = 42
+    assert await bench.command(FORCE_FAIL, dest)
+    for port in range(NUM_LOOKUPS):
+        getattr(dut, f"lookup_dest{port}").value = dest
+    await bench.run(2)
+    assert answers(dut) == [FAILED] * NUM_LOOKUPS
+
+    # Reset with strikes and a command under way
+    bench.drive(strike_valid=3, strike_dest0=dest + 1, strike_dest1=dest + 2)
+    await bench.step()
+    bench.drive(rst_n=0, cmd_valid=1, cmd_kind=FORCE_FAIL, cmd_dest=dest + 3)
+    await bench.step()
+    for _ in range(3):
+        await bench.step()
+        assert answers(dut) == [HEALTHY] * NUM_LOOKUPS
+
+    # First cycle after the reset: a command on the looked-up destination
+    bench.drive(rst_n=1, cmd_valid=1, cmd_kind=FORCE_FAIL, cmd_dest=dest)
+    await bench.step()
+    assert answers(dut) == [HEALTHY] * NUM_LOOKUPS
+    await bench.step()
+    assert answers(dut) == [FAILED] * NUM_LOOKUPS
+    for other in (dest + 1, dest + 2, dest + 3):
+        assert await bench.read(other) == (HEALTHY, 0, 0)
+    assert bench.refused[-1] == 0
