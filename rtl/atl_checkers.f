@@ -1,3 +1,4 @@
+rtl/checkers/atl_credit_chk.sv
 rtl/checkers/atl_gated_bank_chk.sv
 rtl/checkers/atl_health_chk.sv
 rtl/checkers/atl_ingress_chk.sv

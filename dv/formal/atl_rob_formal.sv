@@ -11,6 +11,7 @@ module atl_rob_formal #(
     localparam int unsigned TAG_W = $clog2(NUM_TAGS),
     localparam int unsigned TOKEN_W = TAG_W + 1,
     localparam int unsigned NUM_LOCAL = NUM_TAGS / 8,
+    localparam int unsigned LOCAL_W = (NUM_LOCAL > 1) ? $clog2(NUM_LOCAL) : 1,
     localparam int unsigned NUM_TOKENS = NUM_TAGS + NUM_LOCAL,
     localparam int unsigned NUM_IDS = 1 << ID_W,
     localparam int unsigned LEN_W = atl_pkg::LEN_W,
@@ -280,11 +281,70 @@ module atl_rob_formal #(
     end
   end
 
+  // Credits of ingress, kept here from the buffer's returns as ingress keeps them
+  localparam int unsigned COUNT_W = $clog2(NUM_SLOTS) + 1;
+
+  logic [COUNT_W-1:0]   rsv_count_q;
+  logic [COUNT_W-1:0]   rsv_take;
+  logic [NUM_LOCAL-1:0] local_free_q;
+  logic [NUM_LOCAL-1:0] local_take;
+  logic [NUM_LOCAL-1:0] local_returned;
+  logic [LOCAL_W-1:0]   append_index;
+
+  assign append_index = LOCAL_W'(append_token - TOKEN_W'(NUM_TAGS));
+  assign rsv_take = (append_valid && alloc.append_reserve) ? COUNT_W'(append_len) + 1'b1 : '0;
+
+  always_comb begin
+    local_take = '0;
+    local_returned = '0;
+    if (append_valid && !link_append) begin
+      local_take[append_index] = 1'b1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (alloc.local_return_valid[k]) begin
+        local_returned[alloc.local_return_index[k]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsv_count_q  <= COUNT_W'(NUM_SLOTS);
+      local_free_q <= '1;
+    end else begin
+      rsv_count_q  <= rsv_count_q - rsv_take + COUNT_W'(alloc.rsv_return);
+      local_free_q <= (local_free_q & ~local_take) | local_returned;
+    end
+  end
+
+  // Read beats reserved and not yet taken on R, beats taken in the last two
+  // cycles, whose slots are still on their way through the free list, and local
+  // tokens finished in the last cycle, all from the shadow
+  logic                 rsv_taken;
+  logic [COUNT_W-1:0]   rsv_beats_q;
+  logic [1:0]           rsv_taken_q;
+  logic [NUM_LOCAL-1:0] local_finished_q;
+
+  assign rsv_taken = r_accept && r_token < TOKEN_W'(NUM_TAGS);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsv_beats_q <= '0;
+      rsv_taken_q <= '0;
+      local_finished_q <= '0;
+    end else begin
+      rsv_beats_q <= rsv_beats_q + rsv_take - COUNT_W'(rsv_taken);
+      rsv_taken_q <= {rsv_taken_q[0], rsv_taken};
+      local_finished_q <= finish_hit[NUM_TOKENS-1:NUM_TAGS];
+    end
+  end
+
   // Interface rules of the neighbours
   //
   // Ingress appends a tag only after the table has seen its return-done, and a local
-  // token only from the buffer's free local token. A link read has reserved its beats.
-  // The matcher sends the beats of a live link read that has not completed.
+  // token only once the buffer has returned it. A link read reserves its beats from
+  // the credits that came back. The matcher sends the beats of a live link read that
+  // has not completed.
   //
   // Appends use IDs 1 and 2, one in each arbiter group, so both levels of the
   // round-robin pick are reached with two IDs.
@@ -301,9 +361,9 @@ module atl_rob_formal #(
       if (link_append) begin
         assume (append_token < TOKEN_W'(LINK_TAGS));
         assume (!live_q[append_token] && !owed_q[append_token]);
-        assume (write || alloc.rsv_avail > (TAG_W + 1)'(append_len));
+        assume (write || rsv_count_q > COUNT_W'(append_len));
       end else begin
-        assume (alloc.local_valid && append_token == alloc.local_token);
+        assume (append_token < TOKEN_W'(NUM_TOKENS) && local_free_q[append_index]);
       end
     end
     for (int i = 0; i < NUM_CPL; i++) begin
@@ -455,9 +515,15 @@ module atl_rob_formal #(
 
       // Return-done to the table once per returned link token
       a_ret_owed : assert (!ret.valid || owed_q[ret.tag]);
-      a_local_free : assert (!alloc.local_valid || !live_q[alloc.local_token]);
-      a_rsv : assert (u_rob.rsv_q <= (TAG_W + 1)'(NUM_SLOTS));
 `endif
+
+      // Every credit comes back exactly once, a slot two cycles after its beat
+      // was taken on R and a local token the cycle after its response. Within
+      // the bounded depths only the progress task sees a return, of a local token.
+      a_local_free : assert (local_free_q ==
+                             ~(live_q[NUM_TOKENS-1:NUM_TAGS] | local_finished_q));
+      a_rsv : assert (32'(rsv_count_q) + 32'(rsv_beats_q) + 32'(rsv_taken_q[0]) +
+                      32'(rsv_taken_q[1]) == NUM_SLOTS);
     end
   end
 

@@ -21,7 +21,8 @@ module atl_rob_chk #(
     localparam int unsigned LEN_W = atl_pkg::LEN_W,
     localparam int unsigned MAX_BEATS = atl_pkg::MAX_BEATS,
     parameter int unsigned READ_GAP = 9,
-    parameter int unsigned WRITE_GAP = 7
+    parameter int unsigned WRITE_GAP = 7,
+    parameter int unsigned RELEASE_DELAY = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,9 +50,11 @@ module atl_rob_chk #(
     input logic [    LEN_W-1:0] append_len,
     input logic [          7:0] append_axi_len,
     input logic                 append_reserve,
-    input logic                 local_valid,
-    input logic [  TOKEN_W-1:0] local_token,
-    input logic [    RSV_W-1:0] rsv_avail,
+
+    // Credits back to ingress
+    input logic                    rsv_return,
+    input logic [1:0]              local_return_valid,
+    input logic [1:0][LOCAL_W-1:0] local_return_index,
 
     // Completions and read beats as they arrive
     input logic [NUM_CPL-1:0]              cpl_in_valid,
@@ -62,7 +65,6 @@ module atl_rob_chk #(
     input logic [  TAG_W-1:0]              beat_in_tag,
     input logic [  LEN_W-1:0]              beat_in_index,
     input logic [ DATA_W-1:0]              beat_in_data,
-    input logic [NUM_LOCAL-1:0] local_free,
     input logic                 app_valid_q,
     input logic [  TOKEN_W-1:0] app_token_q,
 
@@ -92,8 +94,7 @@ module atl_rob_chk #(
     input logic [  TAG_W-1:0] ret_out_tag,
 
     // Reservation and slots
-    input logic [     RSV_W-1:0] rsv_q,
-    input logic [     RSV_W-1:0] rsv_take,
+    input logic                  r_release,
     input logic                  beat_valid,
     input logic                  slot_avail,
     input logic [FREE_CNT_W-1:0] slot_queued,
@@ -487,15 +488,86 @@ module atl_rob_chk #(
     end
   end
 
+  // Credits
+  //
+  // Beats reserved by appends and not yet released, beats released and not yet
+  // returned, local tokens appended and not yet done, and local tokens done and
+  // not yet returned, all from the buffer's own events.
+  localparam int unsigned CREDIT_W = RSV_W + 1;
+
+  logic [ CREDIT_W-1:0]              rsv_held_q;
+  logic [ CREDIT_W-1:0]              rsv_released_q;
+  logic [ CREDIT_W-1:0]              rsv_take;
+  logic [NUM_LOCAL-1:0]              local_held_q;
+  logic [NUM_LOCAL-1:0]              local_owed_q;
+  logic                              append_local;
+  logic [  LOCAL_W-1:0]              append_index;
+  logic [          1:0]              done_local;
+  logic [          1:0][LOCAL_W-1:0] done_index;
+  logic                              local_return_wrong;
+
+  assign append_local = append_valid && append_token >= TOKEN_W'(NUM_TAGS);
+  assign append_index = LOCAL_W'(append_token - TOKEN_W'(NUM_TAGS));
+  assign done_local[0] = r_done_valid && r_done_token >= TOKEN_W'(NUM_TAGS);
+  assign done_local[1] = b_done_valid && b_done_token >= TOKEN_W'(NUM_TAGS);
+  assign done_index[0] = LOCAL_W'(r_done_token - TOKEN_W'(NUM_TAGS));
+  assign done_index[1] = LOCAL_W'(b_done_token - TOKEN_W'(NUM_TAGS));
+  assign rsv_take = (append_valid && append_reserve) ? CREDIT_W'(append_len) + 1'b1 : '0;
+
+  always_comb begin
+    local_return_wrong = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      if (local_return_valid[k] && (32'(local_return_index[k]) >= NUM_LOCAL ||
+                                    !local_owed_q[local_return_index[k]])) begin
+        local_return_wrong = 1'b1;
+      end
+    end
+    if (local_return_valid == 2'b11 && local_return_index[0] == local_return_index[1]) begin
+      local_return_wrong = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsv_held_q <= '0;
+      rsv_released_q <= '0;
+      local_held_q <= '0;
+      local_owed_q <= '0;
+    end else begin
+      rsv_held_q <= rsv_held_q + rsv_take - CREDIT_W'(r_release);
+      rsv_released_q <= rsv_released_q + CREDIT_W'(r_release) - CREDIT_W'(rsv_return);
+      for (int l = 0; l < NUM_LOCAL; l++) begin
+        if (append_local && append_index == LOCAL_W'(l)) begin
+          local_held_q[l] <= 1'b1;
+        end
+        for (int k = 0; k < 2; k++) begin
+          if (done_local[k] && done_index[k] == LOCAL_W'(l)) begin
+            local_held_q[l] <= 1'b0;
+            local_owed_q[l] <= 1'b1;
+          end
+          if (local_return_valid[k] && local_return_index[k] == LOCAL_W'(l)) begin
+            local_owed_q[l] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   // Neighbour rules
   a_append_free :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
-      append_valid |-> !live_q[append_token] && !owed_q[append_token] &&
-      (append_token < TOKEN_W'(NUM_TAGS) || (local_valid && append_token == local_token)));
+      append_valid |-> !live_q[append_token] && !owed_q[append_token]);
+
+  // Ingress appends a local token only once the buffer has returned it, and
+  // reserves only beats that were never reserved or have come back
+  a_append_local_returned :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      append_local |-> !local_held_q[append_index] && !local_owed_q[append_index]);
 
   a_append_reserve :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
-      append_valid && append_reserve |-> rsv_avail > RSV_W'(append_len));
+      append_valid && append_reserve |->
+      32'(rsv_held_q) + 32'(rsv_released_q) + 32'(rsv_take) <= NUM_SLOTS);
 
   a_completion_rule :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en) (cpl_in_valid & ~cpl_ok) == '0);
@@ -557,9 +629,6 @@ module atl_rob_chk #(
   a_ret_due :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       owed_q[ret_token] && !ret_out_valid |=> ret_out_valid);
-
-  a_local_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !port_en) local_valid |-> !live_q[local_token]);
 
   // Bounded progress
   a_gap_r :
@@ -635,17 +704,35 @@ module atl_rob_chk #(
   a_return_once :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en) !ret_unowed);
 
-  a_local_token_free :
+  // Credits back to ingress. A slot's reservation returns only after its
+  // release has passed the delay line, and a local token the cycle after its
+  // engine finished it, each exactly once.
+  a_release_reserved :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
-      append_valid && append_token >= TOKEN_W'(NUM_TAGS) |->
-      local_free[LOCAL_W'(append_token-TOKEN_W'(NUM_TAGS))]);
+      r_release |-> rsv_held_q != '0);
 
-  // Reservation and slot free list
-  a_rsv_not_negative :
-  assert property (@(posedge clk) disable iff (!rst_n || !port_en) rsv_take <= rsv_q);
+  a_rsv_return_released :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      rsv_return |-> rsv_released_q != '0);
 
-  a_rsv_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n || !port_en) rsv_q <= RSV_W'(NUM_SLOTS));
+  a_rsv_return_due :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      r_release |-> ##RELEASE_DELAY rsv_return);
+
+  a_local_return_owed :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) !local_return_wrong);
+
+  a_local_return_rd :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      done_local[0] |=>
+      local_return_valid[0] && local_return_index[0] == $past(done_index[0]));
+
+  a_local_return_wr :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      done_local[1] |=>
+      local_return_valid[1] && local_return_index[1] == $past(done_index[1]));
+
+  // Slot free list
 
   a_slot_underflow :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en) beat_valid |-> slot_avail);
@@ -665,79 +752,83 @@ module atl_rob_chk #(
 endmodule
 
 bind atl_rob atl_rob_chk #(
-    .NUM_TAGS (NUM_TAGS),
-    .ID_W     (ID_W),
-    .DATA_W   (DATA_W),
-    .NUM_SLOTS(NUM_SLOTS)
+    .NUM_TAGS     (NUM_TAGS),
+    .ID_W         (ID_W),
+    .DATA_W       (DATA_W),
+    .NUM_SLOTS    (NUM_SLOTS),
+    .RELEASE_DELAY(RELEASE_DELAY)
 ) u_atl_rob_chk (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .port_en       (port_en),
-    .r_valid       (r_valid),
-    .r_ready       (r_ready),
-    .r_id          (r_id),
-    .r_data        (r_data),
-    .r_resp        (r_resp),
-    .r_user        (r_user),
-    .r_last        (r_last),
-    .b_valid       (b_valid),
-    .b_ready       (b_ready),
-    .b_id          (b_id),
-    .b_resp        (b_resp),
-    .b_user        (b_user),
-    .append_valid  (alloc.append_valid),
-    .append_token  (alloc.append_token),
-    .append_id     (alloc.append_id),
-    .append_write  (alloc.append_write),
-    .append_len    (alloc.append_len),
+    .clk(clk),
+    .rst_n(rst_n),
+    .port_en(port_en),
+    .r_valid(r_valid),
+    .r_ready(r_ready),
+    .r_id(r_id),
+    .r_data(r_data),
+    .r_resp(r_resp),
+    .r_user(r_user),
+    .r_last(r_last),
+    .b_valid(b_valid),
+    .b_ready(b_ready),
+    .b_id(b_id),
+    .b_resp(b_resp),
+    .b_user(b_user),
+    .append_valid(alloc.append_valid),
+    .append_token(alloc.append_token),
+    .append_id(alloc.append_id),
+    .append_write(alloc.append_write),
+    .append_len(alloc.append_len),
     .append_axi_len(alloc.append_axi_len),
     .append_reserve(alloc.append_reserve),
-    .local_valid   (alloc.local_valid),
-    .local_token   (alloc.local_token),
-    .rsv_avail     (alloc.rsv_avail),
-    .cpl_in_valid  (cpl_in_valid),
-    .cpl_in_token  (cpl_in_token),
-    .cpl_in_code   ({cpl_in_code[4], cpl_in_code[3], cpl_in_code[2], cpl_in_code[1], cpl_in_code[0]}),
-    .cpl_in_prio   ({cpl_local.priority_return, cpl_tx_abort.priority_return, cpl_lane1.priority_return,
-                     cpl_lane0.priority_return, cpl_match.priority_return}),
-    .beat_in_valid (rdata.valid),
-    .beat_in_tag   (rdata.tag),
-    .beat_in_index (rdata.beat),
-    .beat_in_data  (rdata.data),
-    .local_free    (local_free_q),
-    .app_valid_q   (app_valid_q),
-    .app_token_q   (app_token_q),
-    .cpl_valid_q   (cpl_valid_q),
-    .cpl_token_q   (cpl_token_q),
-    .cpl_head      (cpl_head),
-    .cand_valid    (cand_valid),
-    .cand_token    (cand_token),
-    .cand_popped   (cand_popped),
-    .cand_done     (cand_done),
-    .cand_sure     ({g_list[1].u_list.cand_sure, g_list[0].u_list.cand_sure}),
-    .cand_stop     ({g_list[1].u_list.cand_stop, g_list[0].u_list.cand_stop}),
-    .park_stop     ({g_list[1].u_list.park_stop, g_list[0].u_list.park_stop}),
-    .stop_token    (stop_token),
-    .stop_ready    (stop_ready),
-    .take          (take),
-    .r_done_valid  (r_done_valid),
-    .r_done_token  (r_done_token),
-    .b_done_valid  (b_done_valid),
-    .b_done_token  (b_done_token),
-    .ret_valid     (ret_valid_q),
-    .ret_tag       (ret_tag_q),
-    .ret_out_valid (ret.valid),
-    .ret_out_tag   (ret.tag),
-    .rsv_q         (rsv_q),
-    .rsv_take      (rsv_take),
-    .beat_valid    (rdata.valid),
-    .slot_avail    (slot_avail),
-    .slot_queued   (slot_queued),
-    .slot_init     (slot_init),
-    .list_ready    ({g_list[1].u_list.ready_q, g_list[0].u_list.ready_q}),
-    .list_prio_nz  ({g_list[1].u_list.prio_nz_q, g_list[0].u_list.prio_nz_q}),
+    .rsv_return(alloc.rsv_return),
+    .local_return_valid(alloc.local_return_valid),
+    .local_return_index(alloc.local_return_index),
+    .cpl_in_valid(cpl_in_valid),
+    .cpl_in_token(cpl_in_token),
+    .cpl_in_code({cpl_in_code[4], cpl_in_code[3], cpl_in_code[2], cpl_in_code[1], cpl_in_code[0]}),
+    .cpl_in_prio({
+      cpl_local.priority_return,
+      cpl_tx_abort.priority_return,
+      cpl_lane1.priority_return,
+      cpl_lane0.priority_return,
+      cpl_match.priority_return
+    }),
+    .beat_in_valid(rdata.valid),
+    .beat_in_tag(rdata.tag),
+    .beat_in_index(rdata.beat),
+    .beat_in_data(rdata.data),
+    .app_valid_q(app_valid_q),
+    .app_token_q(app_token_q),
+    .cpl_valid_q(cpl_valid_q),
+    .cpl_token_q(cpl_token_q),
+    .cpl_head(cpl_head),
+    .cand_valid(cand_valid),
+    .cand_token(cand_token),
+    .cand_popped(cand_popped),
+    .cand_done(cand_done),
+    .cand_sure({g_list[1].u_list.cand_sure, g_list[0].u_list.cand_sure}),
+    .cand_stop({g_list[1].u_list.cand_stop, g_list[0].u_list.cand_stop}),
+    .park_stop({g_list[1].u_list.park_stop, g_list[0].u_list.park_stop}),
+    .stop_token(stop_token),
+    .stop_ready(stop_ready),
+    .take(take),
+    .r_done_valid(r_done_valid),
+    .r_done_token(r_done_token),
+    .b_done_valid(b_done_valid),
+    .b_done_token(b_done_token),
+    .ret_valid(ret_valid_q),
+    .ret_tag(ret_tag_q),
+    .ret_out_valid(ret.valid),
+    .ret_out_tag(ret.tag),
+    .r_release(r_release),
+    .beat_valid(rdata.valid),
+    .slot_avail(slot_avail),
+    .slot_queued(slot_queued),
+    .slot_init(slot_init),
+    .list_ready({g_list[1].u_list.ready_q, g_list[0].u_list.ready_q}),
+    .list_prio_nz({g_list[1].u_list.prio_nz_q, g_list[0].u_list.prio_nz_q}),
     .list_ready_any({g_list[1].u_list.ready_any_q, g_list[0].u_list.ready_any_q}),
-    .list_prio_any ({g_list[1].u_list.prio_any_q, g_list[0].u_list.prio_any_q}),
-    .rd_prio_cnt   (g_list[0].u_list.prio_cnt_q),
-    .wr_prio_cnt   (g_list[1].u_list.prio_cnt_q)
+    .list_prio_any({g_list[1].u_list.prio_any_q, g_list[0].u_list.prio_any_q}),
+    .rd_prio_cnt(g_list[0].u_list.prio_cnt_q),
+    .wr_prio_cnt(g_list[1].u_list.prio_cnt_q)
 );

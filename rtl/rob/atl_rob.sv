@@ -14,8 +14,7 @@ module atl_rob #(
     localparam int unsigned NUM_LOCAL = NUM_TAGS / 8,
     localparam int unsigned LOCAL_W = (NUM_LOCAL > 1) ? $clog2(NUM_LOCAL) : 1,
     localparam int unsigned NUM_TOKENS = NUM_TAGS + NUM_LOCAL,
-    localparam int unsigned NUM_IDS = 1 << ID_W,
-    localparam int unsigned RSV_W = TAG_W + 1
+    localparam int unsigned NUM_IDS = 1 << ID_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -202,16 +201,12 @@ module atl_rob #(
   logic ret_valid_q;
   logic [TAG_W-1:0] ret_tag_q;
 
-  // Local tokens, reservation, activity
-  logic [NUM_LOCAL-1:0] local_free_q;
-  logic [LOCAL_W-1:0] local_first;
-  logic append_local;
-  logic [LOCAL_W-1:0] append_local_index;
+  // Credit returns, activity
   logic r_done_local;
   logic b_done_local;
-  logic [RSV_W-1:0] rsv_q;
-  logic [RSV_W-1:0] rsv_take;
   logic [RELEASE_DELAY-1:0] release_q;
+  logic [1:0] local_return_valid_q;
+  logic [1:0][LOCAL_W-1:0] local_return_index_q;
   logic [TOKEN_W:0] inflight_q;
 
   // Append stage
@@ -769,42 +764,39 @@ module atl_rob #(
   assign ret.valid = ret_valid_q;
   assign ret.tag   = ret_tag_q;
 
-  // Local token free list
-  always_comb begin
-    local_first = '0;
-    for (int l = NUM_LOCAL - 1; l >= 0; l--) begin
-      if (local_free_q[l]) begin
-        local_first = LOCAL_W'(l);
-      end
-    end
-  end
-
-  assign alloc.local_valid = |local_free_q;
-  assign alloc.local_token = TOKEN_W'(NUM_TAGS) + TOKEN_W'(local_first);
-  assign append_local = alloc.append_valid & (alloc.append_token >= TOKEN_W'(NUM_TAGS));
-  assign append_local_index = LOCAL_W'(alloc.append_token - TOKEN_W'(NUM_TAGS));
+  // Local tokens back to ingress, one lane per engine. The flops load only on
+  // a done or to end a pulse, so they sit still while the engines are idle.
   assign r_done_local = r_done_valid & !r_link;
   assign b_done_local = b_done_valid & !b_link;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      local_free_q <= '1;
+      local_return_valid_q <= '0;
     end else begin
-      for (int l = 0; l < NUM_LOCAL; l++) begin
-        if ((append_local && append_local_index == LOCAL_W'(l)) ||
-            (r_done_local && r_done_token == TOKEN_W'(NUM_TAGS + l)) ||
-            (b_done_local && b_done_token == TOKEN_W'(NUM_TAGS + l))) begin
-          local_free_q[l] <= !(append_local && append_local_index == LOCAL_W'(l));
-        end
+      if (r_done_local || local_return_valid_q[CH_RD]) begin
+        local_return_valid_q[CH_RD] <= r_done_local;
+      end
+      if (b_done_local || local_return_valid_q[CH_WR]) begin
+        local_return_valid_q[CH_WR] <= b_done_local;
       end
     end
   end
 
-  // Read beat reservation. A release waits RELEASE_DELAY cycles so that its slot
-  // has passed through the free list RAM before a new read can claim it.
-  assign rsv_take = (alloc.append_valid && alloc.append_reserve) ?
-      RSV_W'(alloc.append_len) + 1'b1 : '0;
+  always_ff @(posedge clk) begin
+    if (r_done_local) begin
+      local_return_index_q[CH_RD] <= local_entry(r_done_token[LOCAL_W-1:0]);
+    end
+    if (b_done_local) begin
+      local_return_index_q[CH_WR] <= local_entry(b_done_token[LOCAL_W-1:0]);
+    end
+  end
 
+  assign alloc.local_return_valid = local_return_valid_q;
+  assign alloc.local_return_index = local_return_index_q;
+
+  // Read beat reservations back to ingress. A release waits RELEASE_DELAY cycles
+  // so that its slot has passed through the free list RAM before ingress can
+  // reserve it again.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       release_q <= '0;
@@ -813,15 +805,7 @@ module atl_rob #(
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rsv_q <= RSV_W'(NUM_SLOTS);
-    end else if ((rsv_take != '0) || release_q[RELEASE_DELAY-1]) begin
-      rsv_q <= rsv_q - rsv_take + RSV_W'(release_q[RELEASE_DELAY-1]);
-    end
-  end
-
-  assign alloc.rsv_avail = rsv_q;
+  assign alloc.rsv_return = release_q[RELEASE_DELAY-1];
 
   // Tokens in flight
   always_ff @(posedge clk) begin

@@ -5,15 +5,14 @@ module atl_rob_tb #(
     parameter int unsigned DATA_W = atl_pkg::DATA_W,
     localparam int unsigned TAG_W = $clog2(NUM_TAGS),
     localparam int unsigned TOKEN_W = TAG_W + 1,
+    localparam int unsigned NUM_LOCAL = NUM_TAGS / 8,
+    localparam int unsigned LOCAL_W = (NUM_LOCAL > 1) ? $clog2(NUM_LOCAL) : 1,
     localparam int unsigned NUM_CPL = 5
 ) (
     input logic clk,
     input logic rst_n,
     input logic port_en,
 
-    output logic               local_valid,
-    output logic [TOKEN_W-1:0] local_token,
-    output logic [    TAG_W:0] rsv_avail,
     input  logic               append_valid,
     input  logic [TOKEN_W-1:0] append_token,
     input  logic [   ID_W-1:0] append_id,
@@ -21,6 +20,10 @@ module atl_rob_tb #(
     input  logic [        1:0] append_len,
     input  logic [        7:0] append_axi_len,
     input  logic               append_reserve,
+
+    output logic                  rsv_return,
+    output logic [1:0]            local_return_valid,
+    output logic [1:0][LOCAL_W-1:0] local_return_index,
 
     input logic              beat_valid,
     input logic [ TAG_W-1:0] beat_tag,
@@ -67,9 +70,6 @@ module atl_rob_tb #(
   ) axi ();
   atl_pwr_if pwr ();
 
-  assign local_valid = alloc.local_valid;
-  assign local_token = alloc.local_token;
-  assign rsv_avail = alloc.rsv_avail;
   assign alloc.append_valid = append_valid;
   assign alloc.append_token = append_token;
   assign alloc.append_id = append_id;
@@ -77,6 +77,9 @@ module atl_rob_tb #(
   assign alloc.append_len = append_len;
   assign alloc.append_axi_len = append_axi_len;
   assign alloc.append_reserve = append_reserve;
+  assign rsv_return = alloc.rsv_return;
+  assign local_return_valid = alloc.local_return_valid;
+  assign local_return_index = alloc.local_return_index;
 
   assign rdata_if.valid = beat_valid;
   assign rdata_if.tag = beat_tag;

@@ -27,6 +27,7 @@ from rob_model import (
 
 NUM_TAGS = 512
 NUM_LOCAL = NUM_TAGS // 8
+LOCAL_W = (NUM_LOCAL - 1).bit_length()
 NUM_SLOTS = 512
 TOKEN_W = 10
 DATA_W = 512
@@ -43,6 +44,9 @@ NUM_SRC = 5
 MIN_DATA_DELAY = 3
 # A return done must follow its last beat or B within this many cycles
 RETURN_LATENCY = 8
+# A read beat's reservation comes back no earlier than this many cycles after the
+# beat was taken, because its slot must first pass through the slot free list
+RSV_RETURN_MIN = 2
 
 
 class Request:
@@ -79,10 +83,19 @@ class RobEnv:
         self.errors = []
         self.r_accept_cycles = []
         self.b_accept_cycles = []
+        self.rsv_return_cycles = []
+        self.local_return_cycles = []
+        self.append_gate = None
         self.monitors = []
         self.clear()
 
     def clear(self):
+        # Credits as ingress keeps them: read slots and local tokens, counted
+        # down on allocation and up on the buffer's returns
+        self.rsv_credits = NUM_SLOTS
+        self.local_free = (1 << NUM_LOCAL) - 1
+        self.rsv_released = deque()
+        self.local_finished = {}
         self.free_tags = deque(range(NUM_TAGS))
         self.append_q = deque()
         self.pending = [[] for _ in range(NUM_SRC)]
@@ -112,6 +125,8 @@ class RobEnv:
             await FallingEdge(self.dut.clk)
             self.cycle += 1
             self._check_ports_off()
+            if int(self.dut.rsv_return.value) or int(self.dut.local_return_valid.value):
+                self.errors.append(f"credit returned in reset at cycle {self.cycle}")
         self.dut.rst_n.value = 1
         self.dut.port_en.value = 1
 
@@ -210,12 +225,52 @@ class RobEnv:
         d = self.dut
         if int(d.rob_busy.value):
             raise ModelError("rob_busy high with nothing in flight")
-        if int(d.rsv_avail.value) != NUM_SLOTS:
-            raise ModelError(f"rsv_avail {int(d.rsv_avail.value)} after drain")
-        if not int(d.local_valid.value):
-            raise ModelError("no local token free after drain")
+        if self.rsv_credits != NUM_SLOTS:
+            raise ModelError(f"{self.rsv_credits} read slot credits after drain")
+        if self.local_free != (1 << NUM_LOCAL) - 1:
+            raise ModelError(f"local tokens missing after drain: {self.local_free:#x}")
         if self.errors:
             raise ModelError(self.errors[0])
+
+    def _returns(self):
+        """Credits that the buffer returns in this cycle, added at the coming edge."""
+        d = self.dut
+        rsv = 0
+        local = 0
+        if int(d.rsv_return.value):
+            if not self.rsv_released:
+                raise ModelError("read slot returned with no reserved beat taken")
+            age = self.cycle - self.rsv_released.popleft()
+            if age < RSV_RETURN_MIN:
+                raise ModelError(f"read slot returned {age} cycles after its beat")
+            rsv = 1
+            self.rsv_return_cycles.append(self.cycle)
+        if self.rsv_released and self.cycle - self.rsv_released[0] > RETURN_LATENCY:
+            raise ModelError("read slot reservation not returned")
+        lanes = int(d.local_return_valid.value)
+        # The index of an idle lane may be unknown, so each lane is read alone
+        indexes = str(d.local_return_index.value)[::-1]
+        tokens = []
+        for lane in range(2):
+            if not (lanes >> lane) & 1:
+                continue
+            index = int(indexes[LOCAL_W * lane:LOCAL_W * (lane + 1)][::-1], 2)
+            token = NUM_TAGS + index
+            if token not in self.local_finished:
+                raise ModelError(f"local token {token} returned on lane {lane} while not finished")
+            finish, write = self.local_finished.pop(token)
+            if write != bool(lane):
+                raise ModelError(f"local token {token} returned on lane {lane}")
+            if self.cycle - finish < 1:
+                raise ModelError(f"local token {token} returned in the cycle it finished")
+            local |= 1 << index
+            tokens.append(token)
+        if lanes:
+            self.local_return_cycles.append((self.cycle, lanes, tokens))
+        for token, (finish, _) in self.local_finished.items():
+            if self.cycle - finish > RETURN_LATENCY:
+                raise ModelError(f"local token {token} not returned")
+        return rsv, local
 
     def _cycle(self):
         d = self.dut
@@ -232,10 +287,11 @@ class RobEnv:
             if self.cycle - finish > RETURN_LATENCY:
                 raise ModelError(f"return done for tag {tag} missing")
 
-        # Reservation never above what the model allows
-        rsv = int(d.rsv_avail.value)
-        if rsv > NUM_SLOTS - m.reserved:
-            raise ModelError(f"rsv_avail {rsv} above {NUM_SLOTS - m.reserved}")
+        # Credits back from the buffer, never more than the model has released
+        rsv_back, local_back = self._returns()
+        if self.rsv_credits > NUM_SLOTS - m.reserved:
+            raise ModelError(f"{self.rsv_credits} read slot credits, above "
+                             f"{NUM_SLOTS - m.reserved}")
 
         # AXI R and B, accepted at the coming edge
         if self.ready_fn is None:
@@ -249,6 +305,8 @@ class RobEnv:
             tok = m.r_beat(int(d.rid.value), int(d.rdata.value), int(d.rresp.value),
                            int(d.ruser.value), int(d.rlast.value), self.cycle)
             self.r_accept_cycles.append(self.cycle)
+            if tok.reserve:
+                self.rsv_released.append(self.cycle)
             if tok.finish_cycle is not None:
                 self._finished(tok)
         if bready and int(d.bvalid.value):
@@ -258,7 +316,9 @@ class RobEnv:
 
         # Completions and the matcher
         cpl = [None] * NUM_SRC
-        appended = self._append(rsv, int(d.local_valid.value), int(d.local_token.value), cpl)
+        appended = self._append(cpl)
+        self.rsv_credits += rsv_back
+        self.local_free |= local_back
         for src in range(NUM_SRC):
             if cpl[src] is None:
                 cpl[src] = self._pick_completion(src)
@@ -299,22 +359,28 @@ class RobEnv:
     def _finished(self, tok):
         req = self.live.pop(tok.token)
         req.finish_cycle = self.cycle
+        if req.local:
+            self.local_finished[tok.token] = (self.cycle, req.write)
 
-    def _append(self, rsv, local_valid, local_token, cpl):
+    def _append(self, cpl):
         d = self.dut
-        if not self.append_q:
+        if not self.append_q or (self.append_gate is not None and not self.append_gate()):
             return False
         req = self.append_q[0]
         if req.local:
-            if not local_valid:
+            if not self.local_free:
                 return False
-            token = local_token
+            index = (self.local_free & -self.local_free).bit_length() - 1
+            token = NUM_TAGS + index
             if token in self.live:
                 raise ModelError(f"local token {token} handed out while in use")
+            self.local_free &= ~(1 << index)
         else:
-            if not self.free_tags or (req.reserve and rsv < req.beats):
+            if not self.free_tags or (req.reserve and self.rsv_credits < req.beats):
                 return False
             token = self.free_tags.popleft()
+            if req.reserve:
+                self.rsv_credits -= req.beats
         self.append_q.popleft()
         req.token = token
         req.append_cycle = self.cycle

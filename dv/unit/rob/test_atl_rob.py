@@ -3,6 +3,8 @@
 import cocotb
 
 from rob_env import (
+    NUM_LOCAL,
+    NUM_SLOTS,
     NUM_TAGS,
     SRC_LANE0,
     SRC_LANE1,
@@ -354,6 +356,191 @@ async def test_reset_mid_traffic(dut):
     await env.step()
     check(local.token == NUM_TAGS, f"first local token after reset {local.token}")
     await random_traffic(env, 800, list(range(8)))
+    await env.check_local_pool()
+
+
+# Credits returned to ingress. The env allocates only from the credits that the
+# buffer has returned, as ingress does, and checks every return against the
+# model's released beats and finished local tokens.
+async def step_until(env, cond, limit, what):
+    for _ in range(limit):
+        if cond():
+            return
+        await env.step()
+    raise ModelError(f"{what} not seen within {limit} cycles")
+
+
+def ready_pulse(env, r_ready, b_ready):
+    """R and B ready for the next cycle only."""
+    cycle = env.cycle + 1
+    env.ready_fn = lambda now: (r_ready and now == cycle, b_ready and now == cycle)
+
+
+def backlog_in(env):
+    return not env.append_q and not env.match_msgs and env.match_cur is None
+
+
+@cocotb.test()
+async def test_credit_return_at_zero(dut):
+    """Credits run out in the cycle one comes back, and a request waiting at zero goes next cycle."""
+    env = RobEnv(dut, seed=71)
+    await env.start()
+    env.match_in_order = True
+    env.match_with_last = True
+    env.ready_fn = lambda now: (False, False)
+
+    # Read slots: 127 reads of 4 beats leave 4 credits
+    for i in range(127):
+        env.submit(Request(i % 16, False, 4, False, SRC_MATCH, ERR_NONE, 5))
+    await step_until(env, lambda: backlog_in(env) and value_of(dut.rvalid), 3000, "read backlog")
+    check(env.rsv_credits == 4, f"{env.rsv_credits} credits after 508 reserved beats")
+    env.append_gate = lambda: value_of(dut.rsv_return) == 1
+    last = env.submit(Request(20, False, 4, False, SRC_MATCH, ERR_NONE, 5))
+    ready_pulse(env, True, False)
+    await step_until(env, lambda: last.token is not None, 20, "append in the return cycle")
+    check(env.rsv_return_cycles == [last.append_cycle], "the last four credits did not go in "
+          "the cycle of the return")
+    await env.step()
+    check(env.rsv_credits == 1, f"{env.rsv_credits} credits after taking four and one back")
+    env.append_gate = None
+
+    # Down to zero, then a 2-beat read waits for two returns
+    single = env.submit(Request(21, False, 1, False, SRC_MATCH, ERR_NONE, 5))
+    waiting = env.submit(Request(22, False, 2, False, SRC_MATCH, ERR_NONE, 5))
+    await env.run(12)
+    check(single.token is not None and env.rsv_credits == 0, "the last credit was not taken")
+    check(waiting.token is None, "a read was appended without credits")
+    for returns in (2, 3):
+        ready_pulse(env, True, False)
+        await step_until(env, lambda: len(env.rsv_return_cycles) == returns, 10, "read slot return")
+    await env.step()
+    check(waiting.append_cycle == env.rsv_return_cycles[-1] + 1,
+          "the waiting read did not go in the cycle after its credit came back")
+    env.ready_fn = None
+    await env.drain()
+
+    # Local tokens: hold all but one behind a stalled B channel
+    env.ready_fn = lambda now: (False, False)
+    for i in range(NUM_LOCAL - 1):
+        env.submit(Request(i, True, 1, True, SRC_LOCAL, ERR_DECODE, 0))
+    await step_until(env, lambda: backlog_in(env) and value_of(dut.bvalid), 200, "local backlog")
+    check(env.local_free == 1 << (NUM_LOCAL - 1), f"local tokens free {env.local_free:#x}")
+    env.append_gate = lambda: value_of(dut.local_return_valid) != 0
+    last = env.submit(Request(100, False, 1, True, SRC_LOCAL, ERR_DECODE, 0))
+    ready_pulse(env, False, True)
+    await step_until(env, lambda: last.token is not None, 20, "local append in the return cycle")
+    returned = env.local_return_cycles[0][2]
+    check(len(env.local_return_cycles) == 1 and env.local_return_cycles[0][0] == last.append_cycle,
+          "the last local token did not go in the cycle of a return")
+    check(last.token == NUM_TAGS + NUM_LOCAL - 1, f"last free local token was {last.token}")
+    await env.step()
+    check(env.local_free == 1 << (returned[0] - NUM_TAGS), "returned token not free again")
+    env.append_gate = None
+
+    # Down to zero, then a local request waits for the next return
+    taker = env.submit(Request(101, True, 1, True, SRC_LOCAL, ERR_UNSUPPORTED, 0))
+    waiting = env.submit(Request(102, True, 1, True, SRC_LOCAL, ERR_DECODE, 0))
+    await env.run(12)
+    check(taker.token == returned[0] and env.local_free == 0, "returned token not reused")
+    check(waiting.token is None, "a local token was handed out with none free")
+    ready_pulse(env, False, True)
+    await step_until(env, lambda: len(env.local_return_cycles) == 2, 10, "local return")
+    await env.step()
+    check(waiting.append_cycle == env.local_return_cycles[-1][0] + 1,
+          "the waiting local request did not go in the cycle after the return")
+    env.ready_fn = None
+    await env.drain()
+    await env.check_local_pool()
+
+
+@cocotb.test()
+async def test_two_local_returns(dut):
+    """A local read and a local write finish in one cycle and both tokens come back together."""
+    env = RobEnv(dut, seed=72)
+    await env.start()
+    env.ready_fn = lambda now: (False, False)
+    for rnd in range(16):
+        read = env.submit(Request(10 + rnd, False, 1 + rnd % 4, True, SRC_LOCAL, ERR_DECODE, 0))
+        write = env.submit(Request(40 + rnd, True, 1, True, SRC_LOCAL, ERR_UNSUPPORTED, 0))
+        if rnd % 2:
+            # The write takes the lower token
+            env.append_q.rotate(1)
+        await step_until(env, lambda: backlog_in(env) and value_of(dut.rvalid)
+                         and value_of(dut.bvalid), 50, "R and B shown")
+        for beat in range(read.beats):
+            last = beat == read.beats - 1
+            ready_pulse(env, True, last)
+            await env.run(2)
+        await env.run(2)
+        check(read.finish_cycle == write.finish_cycle, f"round {rnd}: not finished together")
+        check(env.local_return_cycles[-1][:2] == (read.finish_cycle + 1, 3),
+              f"round {rnd}: both tokens not returned in one cycle")
+    env.ready_fn = None
+    await env.drain()
+    await env.check_local_pool()
+
+
+@cocotb.test()
+async def test_slots_exhausted(dut):
+    """256 B reads take all 512 read slots, one more waits, and every slot comes back once."""
+    env = RobEnv(dut, seed=73)
+    await env.start()
+    env.match_in_order = True
+    env.match_with_last = True
+    env.p_rready = 0.0
+    reads = NUM_SLOTS // 4
+    for i in range(reads):
+        env.submit(Request(i % 32, False, 4, False, SRC_MATCH, ERR_NONE, 20))
+    extra = env.submit(Request(7, False, 4, False, SRC_MATCH, ERR_NONE, 20))
+    await step_until(env, lambda: not env.match_msgs and env.match_cur is None
+                     and len(env.append_q) == 1, 4000, "all reserved beats written")
+    await env.run(50)
+    check(env.rsv_credits == 0, f"{env.rsv_credits} credits with every slot reserved")
+    check(extra.token is None, "a read was appended with no slot free")
+    check(value_of(dut.u_dut.slot_avail) == 0, "the slot free list was not empty")
+    env.p_rready = 1.0
+    await env.drain()
+    check(len(env.rsv_return_cycles) == (reads + 1) * 4,
+          f"{len(env.rsv_return_cycles)} slots returned for {(reads + 1) * 4} beats")
+    check(extra.append_cycle == env.rsv_return_cycles[3] + 1,
+          "the waiting read did not go when its fourth slot came back")
+
+
+@cocotb.test()
+async def test_reset_returns_in_flight(dut):
+    """Reset with returns on their way: credits are full after it and nothing stale comes back."""
+    env = RobEnv(dut, seed=74)
+    await env.start()
+    env.p_rready = 0.8
+    env.p_bready = 0.8
+    stages = [
+        ("slot release in the delay line", lambda: value_of(dut.u_dut.release_q) == 1),
+        ("slot return", lambda: value_of(dut.rsv_return) == 1),
+        ("local token return", lambda: value_of(dut.local_return_valid) != 0),
+        ("two local token returns", lambda: value_of(dut.local_return_valid) == 3),
+    ]
+    for name, cond in stages:
+        for _ in range(20000):
+            if len(env.append_q) < 4:
+                env.submit(env.random_request(list(range(8)), p_local=0.4, p_write=0.4,
+                                              max_delay=10))
+            await env.step()
+            if cond():
+                break
+        else:
+            raise ModelError(f"no {name} seen")
+        await env.reset(2)
+        check(env.rsv_credits == NUM_SLOTS and env.local_free == (1 << NUM_LOCAL) - 1,
+              "credits not full after reset")
+        # A stale return would find no released beat or finished token in the env
+        await env.run(10)
+        # Every credit can be spent in the first cycles after the reset
+        first = [env.submit(Request(i % 8, False, 4, False, SRC_MATCH, ERR_NONE, 30))
+                 for i in range(NUM_SLOTS // 4)]
+        first.append(env.submit(Request(9, True, 1, True, SRC_LOCAL, ERR_DECODE, 0)))
+        await env.step()
+        check(first[0].append_cycle == env.cycle, "append refused in the first cycle after reset")
+        await env.drain()
     await env.check_local_pool()
 
 
