@@ -6,6 +6,7 @@ module atl_ingress #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned ID_W = atl_pkg::AXI_ID_W,
     parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST,
+    parameter int unsigned NUM_SLOTS = atl_pkg::NUM_SLOTS,
     parameter int unsigned DATA_W = atl_pkg::DATA_W,
     parameter int unsigned WBUF_BEATS = 32,
     parameter int unsigned STAGE_DEPTH = 8,
@@ -31,8 +32,9 @@ module atl_ingress #(
 
     atl_axi_if.slave_req     axi,
     atl_tbl_if.ingress       tbl,
-    atl_hlookup_if.client    hl_map,
+    atl_hlookup_if.client    hl_alloc_next,
     atl_hlookup_if.client    hl_alloc,
+    atl_hlookup_if.client    hl_tx_next,
     atl_hlookup_if.client    hl_tx,
     atl_alloc_if.ingress     alloc,
     atl_rob_alloc_if.ingress rob,
@@ -132,10 +134,11 @@ module atl_ingress #(
   );
 
   atl_ingress_pipe #(
-      .NUM_TAGS(NUM_TAGS),
-      .ID_W    (ID_W),
-      .NUM_DEST(NUM_DEST),
-      .SLOT_W  (SLOT_W)
+      .NUM_TAGS (NUM_TAGS),
+      .ID_W     (ID_W),
+      .NUM_DEST (NUM_DEST),
+      .NUM_SLOTS(NUM_SLOTS),
+      .SLOT_W   (SLOT_W)
   ) u_pipe (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -159,7 +162,7 @@ module atl_ingress #(
       .aw_head_supported     (aw_head_supported),
       .aw_head_slots         (aw_head_slots),
       .tbl                   (tbl),
-      .hl_map                (hl_map),
+      .hl_alloc_next         (hl_alloc_next),
       .hl_alloc              (hl_alloc),
       .alloc                 (alloc),
       .rob                   (rob),
@@ -211,6 +214,7 @@ module atl_ingress #(
       .push_slots     (push_slots),
       .drain          (drain),
       .tx             (tx),
+      .hl_tx_next     (hl_tx_next),
       .hl_tx          (hl_tx),
       .tx_hdr         (tx_hdr),
       .tx_data        (tx_data),

@@ -1,17 +1,22 @@
 // The ingress pipeline takes one read or staged write per cycle.
 // Stage 0 registers the pick and takes the offset into the aperture, stage 1
-// decodes the window and reads the map RAM, stage 2 resolves the map
-// entry, the fast-fail health state and the class, and stage 3 allocates a link
-// tag or a local token and appends it to the ID's list in the reorder buffer.
-// Local errors complete in stage 3, and link requests go on to the request queue.
+// decodes the window and reads the map RAM, stage 2 resolves the map entry and
+// the class, and stage 3 only shows its destination to the health manager. Stage
+// 4 judges the request against its destination's state in that cycle, allocates
+// a link tag or a local token from the ingress's own credits, and completes local
+// errors, while link requests go on to the request queue.
 module atl_ingress_pipe #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned ID_W = atl_pkg::AXI_ID_W,
     parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST,
+    parameter int unsigned NUM_SLOTS = atl_pkg::NUM_SLOTS,
     parameter int unsigned SLOT_W = 5,
     localparam int unsigned TAG_W = $clog2(NUM_TAGS),
     localparam int unsigned DEST_W = $clog2(NUM_DEST),
-    localparam int unsigned SLOT_CNT_W = TAG_W + 1,
+    localparam int unsigned SLOT_CNT_W = $clog2(NUM_SLOTS + 1),
+    localparam int unsigned TOKEN_W = TAG_W + 1,
+    localparam int unsigned NUM_LOCAL = NUM_TAGS / 8,
+    localparam int unsigned LOCAL_W = (NUM_LOCAL > 1) ? $clog2(NUM_LOCAL) : 1,
     localparam int unsigned MAX_BEATS = atl_pkg::MAX_BEATS,
     localparam int unsigned LEN_W = atl_pkg::LEN_W,
     localparam int unsigned GEN_W = atl_pkg::GEN_W,
@@ -44,7 +49,7 @@ module atl_ingress_pipe #(
     input  logic [MAX_BEATS-1:0][SLOT_W-1:0] aw_head_slots,
 
           atl_tbl_if.ingress       tbl,
-          atl_hlookup_if.client    hl_map,
+          atl_hlookup_if.client    hl_alloc_next,
           atl_hlookup_if.client    hl_alloc,
           atl_alloc_if.ingress     alloc,
           atl_rob_alloc_if.ingress rob,
@@ -86,8 +91,8 @@ module atl_ingress_pipe #(
   localparam int unsigned AR_CNT_W = $clog2(AR_DEPTH + 1);
 
   // The window shift tops out at 63, so the offset within a window never sets
-  // bit 63, and stage 2 resolves only the first four error codes. Stages 2 and
-  // 3 keep just the bits that can be set, because synthesis ties off a register
+  // bit 63, and stage 2 resolves only the first three error codes. Stages 2 to
+  // 4 keep just the bits that can be set, because synthesis ties off a register
   // without reset that only ever loads zero.
   localparam int unsigned OFFSET_W = AXI_ADDR_W - 1;
   localparam int unsigned STAGE_CODE_W = 2;
@@ -137,7 +142,7 @@ module atl_ingress_pipe #(
     logic [DEST_W-1:0]       dest;
     logic [CLASS_W-1:0]      tclass;
     logic [OFFSET_W-1:0]     addr;
-  } s3_t;
+  } mapped_t;
 
   typedef struct packed {
     logic              valid;
@@ -145,70 +150,84 @@ module atl_ingress_pipe #(
   } map_entry_t;
 
   // AR skid queue
-  logic                         ar_push;
-  logic                         ar_pop;
-  logic                         ar_out_valid;
-  logic                         ar_out_ready;
-  logic       [       AR_W-1:0] ar_out_data;
-  logic       [       ID_W-1:0] ar_q_id;
-  logic       [           63:0] ar_q_addr;
-  logic       [            7:0] ar_q_len;
-  logic       [            2:0] ar_q_prot;
-  logic                         ar_q_supported;
-  logic                         ar_supported;
-  logic       [   AR_CNT_W-1:0] ar_count;
-  logic       [   AR_CNT_W-1:0] ar_count_next;
+  logic                          ar_push;
+  logic                          ar_pop;
+  logic                          ar_out_valid;
+  logic                          ar_out_ready;
+  logic        [       AR_W-1:0] ar_out_data;
+  logic        [       ID_W-1:0] ar_q_id;
+  logic        [           63:0] ar_q_addr;
+  logic        [            7:0] ar_q_len;
+  logic        [            2:0] ar_q_prot;
+  logic                          ar_q_supported;
+  logic                          ar_supported;
+  logic        [   AR_CNT_W-1:0] ar_count;
+  logic        [   AR_CNT_W-1:0] ar_count_next;
 
   // Stages
-  logic                         s0_valid;
-  logic                         s1_valid;
-  logic                         s2_valid;
-  logic                         s3_valid;
-  s0_t                          s0;
-  s1_t                          s1;
-  s2_t                          s2;
-  s3_t                          s3;
-  s0_t                          s0_in;
-  s1_t                          s1_in;
-  s2_t                          s2_in;
-  s3_t                          s3_in;
-  logic                         s0_load;
-  logic                         s0_adv;
-  logic                         s1_adv;
-  logic                         s2_adv;
-  logic                         s3_adv;
-  logic                         pick_aw;
-  logic                         prefer_aw;
+  logic                          s0_valid;
+  logic                          s1_valid;
+  logic                          s2_valid;
+  logic                          s3_valid;
+  logic                          s4_valid;
+  s0_t                           s0;
+  s1_t                           s1;
+  s2_t                           s2;
+  mapped_t                       s3;
+  mapped_t                       s4;
+  s0_t                           s0_in;
+  s1_t                           s1_in;
+  s2_t                           s2_in;
+  mapped_t                       s3_in;
+  logic                          s0_load;
+  logic                          s0_adv;
+  logic                          s1_adv;
+  logic                          s2_adv;
+  logic                          s3_adv;
+  logic                          s4_adv;
+  logic                          s4_fresh;
+  logic                          pick_aw;
+  logic                          prefer_aw;
 
   // Tables
-  logic       [NUM_WINDOWS-1:0] map_valid;
-  logic       [    CLASS_W-1:0] class_table    [CLASS_ENTRIES];
-  logic                         tbl_take;
-  logic                         tbl_busy;
-  logic                         tbl_sel_q;
-  logic                         tbl_valid_q;
-  logic       [    CLASS_W-1:0] tbl_class_q;
-  logic                         map_en;
-  logic                         map_we;
-  logic       [   WINDOW_W-1:0] map_addr;
-  logic       [     DEST_W-1:0] map_rdata;
-  logic                         map_fresh;
-  map_entry_t                   map_entry;
-  map_entry_t                   map_hold;
+  logic        [NUM_WINDOWS-1:0] map_valid;
+  logic        [    CLASS_W-1:0] class_table    [CLASS_ENTRIES];
+  logic                          tbl_take;
+  logic                          tbl_busy;
+  logic                          tbl_sel_q;
+  logic                          tbl_valid_q;
+  logic        [    CLASS_W-1:0] tbl_class_q;
+  logic                          map_en;
+  logic                          map_we;
+  logic        [   WINDOW_W-1:0] map_addr;
+  logic        [     DEST_W-1:0] map_rdata;
+  logic                          map_fresh;
+  map_entry_t                    map_entry;
+  map_entry_t                    map_hold;
 
   // Stage 1 address decode
-  logic       [           63:0] window_full;
-  logic       [   OFFSET_W-1:0] addr_mask;
-  logic                         outside;
+  logic        [           63:0] window_full;
+  logic        [   OFFSET_W-1:0] addr_mask;
+  logic                          outside;
 
-  // Stage 3 decisions
-  logic                         dest_down;
-  logic                         link_wanted;
-  logic                         rsv_ok;
-  logic                         link_go;
-  logic                         local_go;
-  err_code_e                    stage_code;
-  err_code_e                    local_code;
+  // Stage 4 decisions
+  dest_state_e                   s4_state;
+  logic                          dest_down;
+  logic                          link_wanted;
+  logic                          rsv_ok;
+  logic                          link_go;
+  logic                          local_go;
+  err_code_e                     stage_code;
+  err_code_e                     local_code;
+
+  // Credits of the reorder buffer
+  logic        [ SLOT_CNT_W-1:0] rsv_count_q;
+  logic        [ SLOT_CNT_W-1:0] rsv_take;
+  logic        [  NUM_LOCAL-1:0] local_free_q;
+  logic        [  NUM_LOCAL-1:0] local_returned;
+  logic                          local_valid;
+  logic        [    LOCAL_W-1:0] local_index;
+  logic        [    TOKEN_W-1:0] local_token;
 
   // Aperture offset with the borrow in bit 64. Synthesis builds a plain 65-bit
   // subtract as one carry chain that misses the clock, so we split it at bit 32
@@ -395,7 +414,7 @@ module atl_ingress_pipe #(
   // An entry that is not valid reads as zero, because its RAM word may never have been written
   assign tbl.ack_rdata = tbl_sel_q ? 16'(tbl_class_q) : (tbl_valid_q ? 16'({1'b1, map_rdata}) : '0);
 
-  // Stage 2 map entry, fast fail and class
+  // Stage 2 map entry and class
 
   // A register access can overwrite the RAM output while stage 2 waits, so we
   // keep the entry from its first cycle.
@@ -415,8 +434,6 @@ module atl_ingress_pipe #(
     end
   end
 
-  assign hl_map.dest = map_entry.dest;
-
   always_comb begin
     s3_in         = '0;
     s3_in.write   = s2.write;
@@ -431,8 +448,6 @@ module atl_ingress_pipe #(
       s3_in.code = STAGE_CODE_W'(ERR_UNSUPPORTED);
     end else if (s2.outside || !map_entry.valid) begin
       s3_in.code = STAGE_CODE_W'(ERR_DECODE);
-    end else if (down(hl_map.state)) begin
-      s3_in.code = STAGE_CODE_W'(ERR_DEST_FAILED);
     end else begin
       s3_in.code = STAGE_CODE_W'(ERR_NONE);
     end
@@ -440,10 +455,27 @@ module atl_ingress_pipe #(
 
   assign s2_adv = s2_valid && (!s3_valid || s3_adv);
 
-  // Stage 3 allocation
-  assign hl_alloc.dest = s3.dest;
-  assign dest_down = down(hl_alloc.state);
-  assign stage_code = err_code_e'(ERR_W'(s3.code));
+  // Stage 3 destination lookup
+  assign hl_alloc_next.dest = s3.dest;
+  assign s3_adv = s3_valid && (!s4_valid || s4_adv);
+
+  // Stage 4 allocation
+
+  // Both health answers are flops that hold the destination's state of this
+  // cycle. In its first cycle stage 4 takes the answer to the destination that
+  // stage 3 showed, and from then on the one to its own.
+  assign hl_alloc.dest = s4.dest;
+  assign s4_state = s4_fresh ? hl_alloc_next.state : hl_alloc.state;
+  assign dest_down = down(s4_state);
+  assign stage_code = err_code_e'(ERR_W'(s4.code));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s4_fresh <= 1'b0;
+    end else begin
+      s4_fresh <= s3_adv;
+    end
+  end
 
   // An empty free list is waited out unless every tag in use is quarantined
   assign link_wanted = (stage_code == ERR_NONE) && !dest_down &&
@@ -459,55 +491,97 @@ module atl_ingress_pipe #(
     end
   end
 
-  assign rsv_ok = s3.write || (rob.rsv_avail > SLOT_CNT_W'(s3.axi_len[LEN_W-1:0]));
-  assign link_go = s3_valid && link_wanted && alloc.free_valid && rsv_ok && push_ready && !lp_block;
-  assign local_go = s3_valid && !link_wanted && rob.local_valid && !lp_block;
-  assign s3_adv = link_go || local_go;
+  assign rsv_ok = s4.write || (rsv_count_q > SLOT_CNT_W'(s4.axi_len[LEN_W-1:0]));
+  assign link_go = s4_valid && link_wanted && alloc.free_valid && rsv_ok && push_ready && !lp_block;
+  assign local_go = s4_valid && !link_wanted && local_valid && !lp_block;
+  assign s4_adv = link_go || local_go;
 
   assign alloc.valid = link_go;
   assign alloc.tag = alloc.free_tag;
   assign alloc.gen = alloc.free_gen;
-  assign alloc.id = s3.id;
-  assign alloc.write = s3.write;
-  assign alloc.len = s3.axi_len[LEN_W-1:0];
-  assign alloc.dest = s3.dest;
-  assign alloc.tclass = s3.tclass;
-  assign alloc.prot = s3.prot;
-  assign alloc.addr = AXI_ADDR_W'(s3.addr);
+  assign alloc.id = s4.id;
+  assign alloc.write = s4.write;
+  assign alloc.len = s4.axi_len[LEN_W-1:0];
+  assign alloc.dest = s4.dest;
+  assign alloc.tclass = s4.tclass;
+  assign alloc.prot = s4.prot;
+  assign alloc.addr = AXI_ADDR_W'(s4.addr);
 
-  assign rob.append_valid = s3_adv;
-  assign rob.append_token = link_go ? {1'b0, alloc.free_tag} : rob.local_token;
-  assign rob.append_id = s3.id;
-  assign rob.append_write = s3.write;
-  assign rob.append_len = s3.axi_len[LEN_W-1:0];
-  assign rob.append_axi_len = s3.axi_len;
-  assign rob.append_reserve = link_go && !s3.write;
+  assign rob.append_valid = s4_adv;
+  assign rob.append_token = link_go ? {1'b0, alloc.free_tag} : local_token;
+  assign rob.append_id = s4.id;
+  assign rob.append_write = s4.write;
+  assign rob.append_len = s4.axi_len[LEN_W-1:0];
+  assign rob.append_axi_len = s4.axi_len;
+  assign rob.append_reserve = link_go && !s4.write;
 
   assign cpl.valid = local_go;
-  assign cpl.token = rob.local_token;
+  assign cpl.token = local_token;
   assign cpl.code = local_code;
   assign cpl.priority_return = 1'b0;
 
   assign push_valid = link_go;
-  assign push_write = s3.write;
+  assign push_write = s4.write;
   assign push_tag = alloc.free_tag;
   assign push_gen = alloc.free_gen;
-  assign push_dest = s3.dest;
-  assign push_tclass = s3.tclass;
-  assign push_len = s3.axi_len[LEN_W-1:0];
-  assign push_prot = s3.prot;
-  assign push_addr = AXI_ADDR_W'(s3.addr);
-  assign push_slots = s3.slots;
+  assign push_dest = s4.dest;
+  assign push_tclass = s4.tclass;
+  assign push_len = s4.axi_len[LEN_W-1:0];
+  assign push_prot = s4.prot;
+  assign push_addr = AXI_ADDR_W'(s4.addr);
+  assign push_slots = s4.slots;
 
   // Unsupported writes never buffered their beats
-  assign free_valid = local_go && s3.write && (local_code != ERR_UNSUPPORTED);
-  assign free_slots = s3.slots;
-  assign free_len = s3.axi_len[LEN_W-1:0];
+  assign free_valid = local_go && s4.write && (local_code != ERR_UNSUPPORTED);
+  assign free_slots = s4.slots;
+  assign free_len = s4.axi_len[LEN_W-1:0];
 
   assign local_unsupported = local_go && (local_code == ERR_UNSUPPORTED);
   assign local_decode = local_go && (local_code == ERR_DECODE);
   assign local_dest_failed = local_go && (local_code == ERR_DEST_FAILED);
   assign local_tags_quarantined = local_go && (local_code == ERR_TAGS_QUARANTINED);
+
+  // Read slot reservations
+  assign rsv_take = rob.append_reserve ? SLOT_CNT_W'(s4.axi_len[LEN_W-1:0]) + 1'b1 : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsv_count_q <= SLOT_CNT_W'(NUM_SLOTS);
+    end else if (rob.append_reserve || rob.rsv_return) begin
+      rsv_count_q <= rsv_count_q - rsv_take + SLOT_CNT_W'(rob.rsv_return);
+    end
+  end
+
+  // Local tokens, lowest free first
+  assign local_valid = (local_free_q != '0);
+
+  always_comb begin
+    local_index = '0;
+    for (int index = NUM_LOCAL - 1; index >= 0; index--) begin
+      if (local_free_q[index]) begin
+        local_index = LOCAL_W'(index);
+      end
+    end
+  end
+
+  assign local_token = TOKEN_W'(NUM_TAGS) + TOKEN_W'(local_index);
+
+  always_comb begin
+    local_returned = '0;
+    for (int lane = 0; lane < 2; lane++) begin
+      if (rob.local_return_valid[lane]) begin
+        local_returned[rob.local_return_index[lane]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      local_free_q <= '1;
+    end else if (local_go || (rob.local_return_valid != '0)) begin
+      local_free_q <= (local_free_q & ~(NUM_LOCAL'(local_go) << local_index)) | local_returned;
+    end
+  end
 
   // Stage registers
   always_ff @(posedge clk) begin
@@ -516,6 +590,7 @@ module atl_ingress_pipe #(
       s1_valid <= 1'b0;
       s2_valid <= 1'b0;
       s3_valid <= 1'b0;
+      s4_valid <= 1'b0;
     end else begin
       if (s0_load || s0_adv) begin
         s0_valid <= s0_load;
@@ -528,6 +603,9 @@ module atl_ingress_pipe #(
       end
       if (s2_adv || s3_adv) begin
         s3_valid <= s2_adv;
+      end
+      if (s3_adv || s4_adv) begin
+        s4_valid <= s3_adv;
       end
     end
   end
@@ -545,8 +623,11 @@ module atl_ingress_pipe #(
     if (s2_adv) begin
       s3 <= s3_in;
     end
+    if (s3_adv) begin
+      s4 <= s3;
+    end
   end
 
-  assign busy = (ar_count != '0) || s0_valid || s1_valid || s2_valid || s3_valid;
+  assign busy = (ar_count != '0) || s0_valid || s1_valid || s2_valid || s3_valid || s4_valid;
 
 endmodule

@@ -1,9 +1,10 @@
 // Request queue and TX stage of the ingress.
-// Link requests and drain markers leave the in-order request queue through one
-// head register. A link request goes out only on the table's grant, reads and
-// markers on the header lane and writes on the data lane, where a streamer sends
-// the beats after the first so that the head is free for reads behind the write.
-// An aborted head leaves on the table's discard without waiting for credit.
+// Link requests and drain markers leave the in-order request queue through a
+// pre-head register and the head register. A link request goes out only on the
+// table's grant, reads and markers on the header lane and writes on the data lane,
+// where a streamer sends the beats after the first so that the head is free for
+// reads behind the write. An aborted head leaves on the table's discard without
+// waiting for credit.
 module atl_ingress_tx #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned NUM_DEST = atl_pkg::NUM_DEST,
@@ -40,6 +41,7 @@ module atl_ingress_tx #(
 
     atl_drain_if.ingress  drain,
     atl_tx_if.ingress     tx,
+    atl_hlookup_if.client hl_tx_next,
     atl_hlookup_if.client hl_tx,
     atl_msg_if.source     tx_hdr,
     atl_msg_if.source     tx_data,
@@ -91,9 +93,14 @@ module atl_ingress_tx #(
   logic                   queue_push;
   logic                   queue_in_ready;
 
-  // Head
+  // Pre-head and head
+  logic                   pre_valid;
+  entry_t                 pre;
+  logic                   pre_stay;
+  logic                   pre_load;
   logic                   head_valid;
   entry_t                 head;
+  logic                   h_fresh;
   logic                   head_data_ready;
   logic                   head_link;
   logic                   head_failed;
@@ -162,9 +169,14 @@ module atl_ingress_tx #(
   );
 
   // Head decisions
+
+  // Both health answers are flops that hold the destination's state of this
+  // cycle. In its first cycle at the head a request takes the answer to the
+  // destination that it showed from the pre-head, and from then on the other.
   assign head_link = head_valid && !head.marker;
+  assign hl_tx_next.dest = pre.dest;
   assign hl_tx.dest = head.dest;
-  assign head_failed = (hl_tx.state == DEST_FAILED);
+  assign head_failed = h_fresh ? (hl_tx_next.state == DEST_FAILED) : (hl_tx.state == DEST_FAILED);
   assign send_allowed = session_valid && !lp_block;
   assign lane_ready = head.write ? (tx_data.ready && !stream_active && head_data_ready) :
       tx_hdr.ready;
@@ -182,11 +194,22 @@ module atl_ingress_tx #(
   assign marker_sent = head_valid && head.marker && tx_hdr.ready && send_allowed;
   assign head_leave = sent || dropped || marker_sent;
   assign head_stay = head_valid && !head_leave;
-  assign head_load = out_valid && !head_stay;
-  assign out_ready = head_load;
+  assign head_load = pre_valid && !head_stay;
+  assign pre_stay = pre_valid && !head_load;
+  assign pre_load = out_valid && !pre_stay;
+  assign out_ready = pre_load;
 
-  assign next_head_write = head_stay ? head.write : (out_valid && out_entry.write);
-  assign next_head_slot = head_stay ? head.slots[0] : out_entry.slots[0];
+  assign next_head_write = head_stay ? head.write : (pre_valid && pre.write);
+  assign next_head_slot = head_stay ? head.slots[0] : pre.slots[0];
+
+  // Pre-head and head registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pre_valid <= 1'b0;
+    end else if (pre_load || head_load) begin
+      pre_valid <= pre_load;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -197,8 +220,19 @@ module atl_ingress_tx #(
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      h_fresh <= 1'b0;
+    end else begin
+      h_fresh <= head_load;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pre_load) begin
+      pre <= out_entry;
+    end
     if (head_load) begin
-      head <= out_entry;
+      head <= pre;
     end
   end
 
@@ -298,6 +332,6 @@ module atl_ingress_tx #(
   assign beat_free_valid = (sent && head.write) || stream_send;
   assign beat_free_slot  = stream_active ? stream_slots[stream_beat] : head.slots[0];
 
-  assign busy            = (queue_count != '0) || head_valid || stream_active;
+  assign busy            = (queue_count != '0) || pre_valid || head_valid || stream_active;
 
 endmodule

@@ -75,8 +75,9 @@ module atl_core #(
   atl_rob_alloc_if rob_alloc ();
   atl_rob_data_if rob_data ();
   atl_ret_if ret ();
-  atl_hlookup_if hl_map ();
+  atl_hlookup_if hl_alloc_next ();
   atl_hlookup_if hl_alloc ();
+  atl_hlookup_if hl_tx_next ();
   atl_hlookup_if hl_tx ();
   atl_walk_if walk ();
   atl_strike_if strike ();
@@ -102,25 +103,26 @@ module atl_core #(
   logic [TAG_COUNT_W-1:0] tags_quarantined;
 
   atl_ingress u_ingress (
-      .clk     (clk),
-      .rst_n   (rst_copy_n[atl_pkg::RST_INGRESS]),
-      .port_en (port_en),
-      .cfg     (cfg),
-      .src_node(src_node),
-      .evt     (evt_ingress),
-      .axi     (s_axi),
-      .tbl     (tbl),
-      .hl_map  (hl_map),
-      .hl_alloc(hl_alloc),
-      .hl_tx   (hl_tx),
-      .alloc   (alloc),
-      .rob     (rob_alloc),
-      .cpl     (cpl_local),
-      .pwr     (pwr),
-      .drain   (drain),
-      .tx      (tx),
-      .tx_hdr  (tx_hdr),
-      .tx_data (tx_data)
+      .clk          (clk),
+      .rst_n        (rst_copy_n[atl_pkg::RST_INGRESS]),
+      .port_en      (port_en),
+      .cfg          (cfg),
+      .src_node     (src_node),
+      .evt          (evt_ingress),
+      .axi          (s_axi),
+      .tbl          (tbl),
+      .hl_alloc_next(hl_alloc_next),
+      .hl_alloc     (hl_alloc),
+      .hl_tx_next   (hl_tx_next),
+      .hl_tx        (hl_tx),
+      .alloc        (alloc),
+      .rob          (rob_alloc),
+      .cpl          (cpl_local),
+      .pwr          (pwr),
+      .drain        (drain),
+      .tx           (tx),
+      .tx_hdr       (tx_hdr),
+      .tx_data      (tx_data)
   );
 
   atl_ort u_ort (
@@ -192,9 +194,10 @@ module atl_core #(
       .cfg          (cfg),
       .strike       (strike),
       .walk         (walk),
-      .lookup0      (hl_map),
+      .lookup0      (hl_alloc_next),
       .lookup1      (hl_alloc),
-      .lookup2      (hl_tx),
+      .lookup2      (hl_tx_next),
+      .lookup3      (hl_tx),
       .hcmd         (hcmd),
       .drain        (drain),
       .timebase     (timebase),

@@ -1,6 +1,8 @@
 // Unit harness of atl_ingress with flat ports and small table, health and ROB models
 module tb_ingress #(
-    parameter int unsigned NUM_TAGS = 64
+    parameter int unsigned NUM_TAGS = 64,
+    parameter int unsigned NUM_SLOTS = 64,
+    parameter int unsigned RSV_RETURN_DELAY = 3
 ) (
     input logic clk,
     input logic rst_n,
@@ -55,8 +57,10 @@ module tb_ingress #(
     input logic [8:0] ret_tag,
     input logic       unsent_valid,
     input logic [8:0] unsent_tag,
-    input logic       local_avail,
-    input logic [9:0] rsv_avail,
+    input logic       rob_rsv_free,
+    input logic [1:0] rob_local_free_valid,
+    input logic [2:0] rob_local_free_index_0,
+    input logic [2:0] rob_local_free_index_1,
     input logic       hdr_ready,
     input logic       data_ready,
     input logic       lp_block,
@@ -99,12 +103,19 @@ module tb_ingress #(
     output logic [ 63:0] data_be,
     output logic         axi_activity,
     output logic         ingress_busy,
-    output logic [  3:0] local_events
+    output logic [  3:0] local_events,
+
+    // Model returns and the model's own checks
+    output logic        rob_rsv_return,
+    output logic [ 1:0] rob_local_return_valid,
+    output logic [15:0] model_errors
 );
 
   import atl_pkg::*;
 
   localparam int unsigned TAG_W = $clog2(NUM_TAGS);
+  localparam int unsigned NUM_LOCAL = NUM_TAGS / 8;
+  localparam int unsigned LOCAL_W = $clog2(NUM_LOCAL);
 
   atl_cfg_t cfg;
   atl_evt_t evt;
@@ -112,8 +123,9 @@ module tb_ingress #(
 
   atl_axi_if axi ();
   atl_tbl_if tbl ();
-  atl_hlookup_if hl_map ();
+  atl_hlookup_if hl_alloc_next ();
   atl_hlookup_if hl_alloc ();
+  atl_hlookup_if hl_tx_next ();
   atl_hlookup_if hl_tx ();
   atl_alloc_if #(.NUM_TAGS(NUM_TAGS)) alloc ();
   atl_rob_alloc_if #(.NUM_TAGS(NUM_TAGS)) rob ();
@@ -139,27 +151,29 @@ module tb_ingress #(
   assign port_en = rst_n && !port_off;
 
   atl_ingress #(
-      .NUM_TAGS(NUM_TAGS)
+      .NUM_TAGS (NUM_TAGS),
+      .NUM_SLOTS(NUM_SLOTS)
   ) dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .port_en (port_en),
-      .cfg     (cfg),
-      .src_node(src_node),
-      .evt     (evt),
-      .axi     (axi),
-      .tbl     (tbl),
-      .hl_map  (hl_map),
-      .hl_alloc(hl_alloc),
-      .hl_tx   (hl_tx),
-      .alloc   (alloc),
-      .rob     (rob),
-      .cpl     (cpl),
-      .pwr     (pwr),
-      .drain   (drain),
-      .tx      (tx),
-      .tx_hdr  (msg_hdr),
-      .tx_data (msg_data)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .port_en      (port_en),
+      .cfg          (cfg),
+      .src_node     (src_node),
+      .evt          (evt),
+      .axi          (axi),
+      .tbl          (tbl),
+      .hl_alloc_next(hl_alloc_next),
+      .hl_alloc     (hl_alloc),
+      .hl_tx_next   (hl_tx_next),
+      .hl_tx        (hl_tx),
+      .alloc        (alloc),
+      .rob          (rob),
+      .cpl          (cpl),
+      .pwr          (pwr),
+      .drain        (drain),
+      .tx           (tx),
+      .tx_hdr       (msg_hdr),
+      .tx_data      (msg_data)
   );
 
   // AXI
@@ -214,22 +228,33 @@ module tb_ingress #(
     end
   end
 
-  // Health model
+  // Health model. Each answer is a flop that loads the state that its
+  // destination has after this cycle's change, as the health manager does.
   dest_state_e dest_state[NUM_DEST];
+
+  function automatic dest_state_e state_after(input logic [9:0] dest);
+    return (hset_valid && (hset_dest == dest)) ? dest_state_e'(hset_state) : dest_state[dest];
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int d = 0; d < NUM_DEST; d++) begin
         dest_state[d] <= DEST_HEALTHY;
       end
-    end else if (hset_valid) begin
-      dest_state[hset_dest] <= dest_state_e'(hset_state);
+      hl_alloc_next.state <= DEST_HEALTHY;
+      hl_alloc.state <= DEST_HEALTHY;
+      hl_tx_next.state <= DEST_HEALTHY;
+      hl_tx.state <= DEST_HEALTHY;
+    end else begin
+      if (hset_valid) begin
+        dest_state[hset_dest] <= dest_state_e'(hset_state);
+      end
+      hl_alloc_next.state <= state_after(hl_alloc_next.dest);
+      hl_alloc.state <= state_after(hl_alloc.dest);
+      hl_tx_next.state <= state_after(hl_tx_next.dest);
+      hl_tx.state <= state_after(hl_tx.dest);
     end
   end
-
-  assign hl_map.state = dest_state[hl_map.dest];
-  assign hl_alloc.state = dest_state[hl_alloc.dest];
-  assign hl_tx.state = dest_state[hl_tx.dest];
 
   // Free list and tag state model
   logic [TAG_W-1:0] free_list[NUM_TAGS];
@@ -278,20 +303,69 @@ module tb_ingress #(
   assign tx.grant = tx.req_valid && tx.req_send && !tx.req_abort && !unsent[tx.req_tag];
   assign tx.discard = tx.req_valid && (tx.req_abort || unsent[tx.req_tag]);
 
-  // ROB model: local tokens in turn
-  logic [5:0] local_next;
+  // ROB model. The test frees reserved read slots and local tokens with the
+  // rob_* inputs, and the model hands them back from flops: a slot after
+  // RSV_RETURN_DELAY cycles, a local token one cycle after it was freed. The
+  // model counts as an error every reservation or local token that the ingress
+  // takes while the model still holds it, and every free of something it
+  // does not hold.
+  logic [RSV_RETURN_DELAY-1:0] rsv_delay;
+  logic [NUM_LOCAL-1:0] local_held;
+  logic [1:0][LOCAL_W-1:0] local_free_index;
+  logic [1:0][LOCAL_W-1:0] local_return_index;
+  int rsv_held;
+  int rsv_taken;
+  logic [LOCAL_W-1:0] local_taken;
+
+  assign local_free_index[0] = rob_local_free_index_0[LOCAL_W-1:0];
+  assign local_free_index[1] = rob_local_free_index_1[LOCAL_W-1:0];
+  assign rsv_taken = rob.append_reserve ? int'(rob.append_len) + 1 : 0;
+  assign local_taken = LOCAL_W'(cpl.token - (TAG_W + 1)'(NUM_TAGS));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      local_next <= '0;
-    end else if (cpl.valid) begin
-      local_next <= local_next + 1'b1;
+      rsv_delay <= '0;
+      rsv_held <= 0;
+      local_held <= '0;
+      rob.local_return_valid <= '0;
+      model_errors <= '0;
+    end else begin
+      rsv_delay <= {rsv_delay[RSV_RETURN_DELAY-2:0], rob_rsv_free};
+      rsv_held  <= rsv_held + rsv_taken - int'(rob_rsv_free);
+      if (rsv_held + rsv_taken > int'(NUM_SLOTS)) begin
+        model_errors <= model_errors + 1'b1;
+      end
+      if (rob_rsv_free && (rsv_held == 0)) begin
+        model_errors <= model_errors + 1'b1;
+      end
+      if (cpl.valid && ((cpl.token < (TAG_W + 1)'(NUM_TAGS)) || local_held[local_taken])) begin
+        model_errors <= model_errors + 1'b1;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (rob_local_free_valid[lane] && !local_held[local_free_index[lane]]) begin
+          model_errors <= model_errors + 1'b1;
+        end
+      end
+      if (cpl.valid) begin
+        local_held[local_taken] <= 1'b1;
+      end
+      for (int lane = 0; lane < 2; lane++) begin
+        if (rob_local_free_valid[lane]) begin
+          local_held[local_free_index[lane]] <= 1'b0;
+        end
+      end
+      rob.local_return_valid <= rob_local_free_valid;
     end
   end
 
-  assign rob.local_valid = local_avail;
-  assign rob.local_token = (TAG_W + 1)'(NUM_TAGS) + (TAG_W + 1)'(local_next);
-  assign rob.rsv_avail = (TAG_W + 1)'(rsv_avail);
+  always_ff @(posedge clk) begin
+    local_return_index <= local_free_index;
+  end
+
+  assign rob.rsv_return = rsv_delay[RSV_RETURN_DELAY-1];
+  assign rob.local_return_index = local_return_index;
+  assign rob_rsv_return = rob.rsv_return;
+  assign rob_local_return_valid = rob.local_return_valid;
 
   // Link and power
   assign msg_hdr.ready = hdr_ready;

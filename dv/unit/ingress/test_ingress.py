@@ -9,10 +9,22 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
 
 NUM_TAGS = 64
+NUM_SLOTS = 64
+NUM_LOCAL = NUM_TAGS // 8
+RSV_RETURN_DELAY = 3
 BASE = 0x40_0000_0000
 SHIFT = 20
 SESSION = 5
 SRC_NODE = 0x155
+
+# Pipeline latencies in cycles with everything empty and nothing stalling:
+# AR handshake to allocation, last W beat to allocation, AW to allocation of a
+# single-beat write whose W came first, and allocation to the first cycle at
+# the head, which is also the earliest grant
+READ_ALLOC_AFTER_AR = 6
+WRITE_ALLOC_AFTER_LAST_W = 6
+WRITE_ALLOC_AFTER_AW_W_FIRST = 7
+HEAD_AFTER_ALLOC = 5
 
 MSG_RD_REQ, MSG_WR_REQ, MSG_DRAIN_MARKER = 0, 1, 2
 ERR_UNSUPPORTED, ERR_DECODE, ERR_DEST_FAILED, ERR_TAGS_QUARANTINED = 1, 2, 3, 4
@@ -77,10 +89,31 @@ class Harness:
             "session_valid": 1,
             "free_hold": 0,
             "all_quarantined": 0,
-            "local_avail": 1,
-            "rsv_avail": NUM_TAGS,
             "port_off": 0,
         }
+        # Reorder buffer model: what the ingress has reserved or taken, and
+        # when the model frees it. Frees wait for rob_latency cycles, for the
+        # hold flags and for the cycles named in rsv_free_at and local_free_at.
+        self.rob_latency = 6
+        self.rsv_hold = False
+        self.local_hold = False
+        self.rsv_out = deque()
+        self.local_out = [[], []]
+        self.rsv_free_at = set()
+        self.local_free_at = {}
+        self.rsv_frees = []
+        self.local_frees = []
+        self.rsv_returns = []
+        self.local_returns = []
+        # Changes at given cycles, and changes at cycles counted from the
+        # first cycle in which the next AR is shown (see plan_after_ar)
+        self.health_at = {}
+        self.knobs_at = {}
+        self.ar_plan = []
+        self.ar_shown = False
+        self.ar_shown_cycles = []
+        self.requests = []
+        self.model_errors = 0
         self.headers = []
         self.beats = []
         self.allocs = []
@@ -96,8 +129,30 @@ class Harness:
         self.port_off_cycles = []
         self.base = BASE
 
+    def plan_after_ar(self, offset, kind, *args):
+        """Schedule a health change, knob value or slot free OFFSET cycles after the next AR is shown."""
+        self.ar_plan.append((offset, kind, args))
+
+    def start_plan(self):
+        for offset, kind, args in self.ar_plan:
+            cycle = self.cycle + offset
+            if kind == "health":
+                self.health_at[cycle] = args
+            elif kind == "knob":
+                self.knobs_at.setdefault(cycle, {})[args[0]] = args[1]
+            elif kind == "rsv_free":
+                self.rsv_free_at.add(cycle)
+            else:
+                raise ValueError(kind)
+        self.ar_plan = []
+
     def set_inputs(self):
         dut = self.dut
+        if self.ar and not self.ar_shown:
+            self.ar_shown = True
+            self.ar_shown_cycles.append(self.cycle)
+            self.start_plan()
+        self.knobs.update(self.knobs_at.pop(self.cycle, {}))
         for name, value in self.knobs.items():
             getattr(dut, name).value = value
         dut.aperture_base.value = self.base
@@ -156,11 +211,17 @@ class Harness:
             dut.marker_valid.value = 0
 
         dut.hset_valid.value = 0
-        if self.health:
+        if self.cycle in self.health_at:
+            dest, state = self.health_at.pop(self.cycle)
+            dut.hset_valid.value = 1
+            dut.hset_dest.value = dest
+            dut.hset_state.value = state
+        elif self.health:
             dest, state = self.health.popleft()
             dut.hset_valid.value = 1
             dut.hset_dest.value = dest
             dut.hset_state.value = state
+        self.set_rob_frees()
         dut.unsent_valid.value = 0
         if self.unsent:
             dut.unsent_valid.value = 1
@@ -170,14 +231,59 @@ class Harness:
             dut.ret_valid.value = 1
             dut.ret_tag.value = self.returns.popleft()
 
+    def set_rob_frees(self):
+        """Free at most one read slot and one local token per lane, as the model allows."""
+        dut = self.dut
+        free = 0
+        if self.rsv_out and (self.cycle in self.rsv_free_at or
+                             (not self.rsv_hold and self.rsv_out[0] <= self.cycle)):
+            self.rsv_out.popleft()
+            self.rsv_frees.append(self.cycle)
+            free = 1
+        dut.rob_rsv_free.value = free
+
+        valid = 0
+        for lane in range(2):
+            held = self.local_out[lane]
+            chosen = None
+            wanted = self.local_free_at.get((self.cycle, lane))
+            if wanted is not None:
+                chosen = next(item for item in held if item[1] == wanted)
+            elif held and not self.local_hold and held[0][0] <= self.cycle:
+                chosen = held[0]
+            if chosen is not None:
+                held.remove(chosen)
+                self.local_frees.append((self.cycle, lane, chosen[1]))
+                valid |= 1 << lane
+                getattr(dut, f"rob_local_free_index_{lane}").value = chosen[1]
+        dut.rob_local_free_valid.value = valid
+
+    def reset_models(self):
+        """A reset clears the reorder buffer model and the tags waiting to return."""
+        self.rsv_out.clear()
+        self.local_out = [[], []]
+        self.returns.clear()
+        self.unsent.clear()
+        for record in (self.rsv_frees, self.rsv_returns, self.local_frees, self.local_returns):
+            record.clear()
+
     def sample(self):
         dut = self.dut
         if dut.port_off.value:
             self.port_off_cycles.append(self.cycle)
         if not dut.rst_n.value:
+            self.reset_models()
             return
+        self.model_errors = int(dut.model_errors.value)
+        assert self.model_errors == 0, f"reorder buffer model found {self.model_errors} errors"
+        if dut.rob_rsv_return.value:
+            self.rsv_returns.append(self.cycle)
+        for lane in range(2):
+            if (int(dut.rob_local_return_valid.value) >> lane) & 1:
+                self.local_returns.append((self.cycle, lane))
         if dut.arvalid.value and dut.arready.value:
             self.ar.popleft()
+            self.ar_shown = False
             self.ar_accept_cycles.append(self.cycle)
         if dut.awvalid.value and dut.awready.value:
             self.aw.popleft()
@@ -197,22 +303,35 @@ class Harness:
         if dut.alloc_valid.value:
             self.allocs.append((self.cycle, int(dut.alloc_tag.value), int(dut.alloc_gen.value)))
         if dut.append_valid.value:
-            self.appends.append(
-                {
-                    "token": int(dut.append_token.value),
-                    "id": int(dut.append_id.value),
-                    "write": int(dut.append_write.value),
-                    "len": int(dut.append_len.value),
-                    "axi_len": int(dut.append_axi_len.value),
-                    "reserve": int(dut.append_reserve.value),
-                }
-            )
+            append = {
+                "cycle": self.cycle,
+                "token": int(dut.append_token.value),
+                "id": int(dut.append_id.value),
+                "write": int(dut.append_write.value),
+                "len": int(dut.append_len.value),
+                "axi_len": int(dut.append_axi_len.value),
+                "reserve": int(dut.append_reserve.value),
+            }
+            self.appends.append(append)
+            if append["reserve"]:
+                self.rsv_out.extend([self.cycle + self.rob_latency] * (append["len"] + 1))
+            if append["token"] >= NUM_TAGS:
+                lane = append["write"]
+                self.local_out[lane].append((self.cycle + self.rob_latency, append["token"] - NUM_TAGS))
         if dut.cpl_valid.value:
             self.completions.append((int(dut.cpl_token.value), int(dut.cpl_code.value)))
         events = int(dut.local_events.value)
         for bit in range(4):
             self.events[bit] += (events >> bit) & 1
 
+        if dut.tx_req_valid.value:
+            self.requests.append({
+                "cycle": self.cycle,
+                "tag": int(dut.tx_req_tag.value),
+                "abort": int(dut.tx_req_abort.value),
+                "grant": int(dut.tx_grant.value),
+                "discard": int(dut.tx_discard.value),
+            })
         if dut.tx_req_valid.value and dut.tx_req_abort.value:
             self.aborts.append(self.cycle)
         if dut.tx_req_valid.value and dut.tx_discard.value:
@@ -258,13 +377,20 @@ class Harness:
         for _ in range(count):
             await RisingEdge(self.dut.clk)
 
+    def rob_quiet(self):
+        """Nothing the model may free is left, and every free has been returned."""
+        return ((self.rsv_hold or not self.rsv_out) and
+                (self.local_hold or not (self.local_out[0] or self.local_out[1])) and
+                len(self.rsv_returns) == len(self.rsv_frees) and
+                len(self.local_returns) == len(self.local_frees))
+
     async def settle(self, limit=2000):
-        """Wait until every queued stimulus is taken and the ingress is idle."""
+        """Wait until every queued stimulus is taken, the ingress is idle and the model quiet."""
         for _ in range(limit):
             await RisingEdge(self.dut.clk)
             await ReadOnly()
             busy = int(self.dut.ingress_busy.value)
-            if not (self.ar or self.aw or self.w or self.tbl or self.markers or busy):
+            if not (self.ar or self.aw or self.w or self.tbl or self.markers or busy) and self.rob_quiet():
                 await RisingEdge(self.dut.clk)
                 return
         raise AssertionError("ingress did not settle")
@@ -474,17 +600,25 @@ async def local_completions(dut):
     assert harness.headers[-1]["addr"] == 0x40
     assert not harness.completions
 
-    # A read waits for its reservation and holds the requests behind it
-    harness.knobs["rsv_avail"] = 3
+    # A read waits for its reservation and holds the requests behind it. The
+    # model keeps every slot, so reads of 61 beats leave 3 free.
+    harness.rsv_hold = True
+    for n in range(15):
+        harness.read(0, window_addr(0, 0x400 + n * 256 % 0x800), length=3)
+    harness.read(0, window_addr(0, 0xC00))
+    await harness.settle()
+    alloc_count = len(harness.allocs)
     harness.read(0, window_addr(0, 0x100), length=3)
     await harness.cycles(20)
-    assert len(harness.allocs) == alloc_count + 1
+    assert len(harness.allocs) == alloc_count
     harness.write(1, window_addr(0, 0x200), 0, seed=1)
     await harness.cycles(20)
-    assert len(harness.allocs) == alloc_count + 1
-    harness.knobs["rsv_avail"] = 4
+    assert len(harness.allocs) == alloc_count
+    harness.rsv_free_at.add(harness.cycle + 1)
     await harness.settle()
-    assert len(harness.allocs) == alloc_count + 3
+    assert len(harness.allocs) == alloc_count + 2
+    harness.rsv_hold = False
+    await harness.settle()
 
     # The buffer must have every slot back after the dropped writes
     harness.headers.clear()
@@ -706,10 +840,14 @@ async def random_traffic_with_backpressure(dut):
         harness.knobs["lp_block"] = int(rng.random() < 0.05)
         harness.knobs["free_hold"] = int(rng.random() < 0.1)
         harness.w_hold = rng.random() < 0.2
+        harness.rsv_hold = rng.random() < 0.3
+        harness.local_hold = rng.random() < 0.3
         await harness.cycles(1)
     for name, value in (("hdr_ready", 1), ("data_ready", 1), ("lp_block", 0), ("free_hold", 0)):
         harness.knobs[name] = value
     harness.w_hold = False
+    harness.rsv_hold = False
+    harness.local_hold = False
     await harness.settle()
 
     completions = iter(harness.completions)
@@ -1054,3 +1192,354 @@ async def readies_full_rate_and_port_enable(dut):
         check_request_header(header, False, window, (req.addr - BASE) & ((1 << SHIFT) - 1),
                              tclass=req.axi_id if req.axi_id < 4 else 0)
     expected_write_beats(harness, writes)
+
+
+def head_history(harness, alloc):
+    """Every cycle in which the request of ALLOC was at the head, up to its grant or discard."""
+    cycle, tag, _ = alloc
+    history = []
+    for entry in harness.requests:
+        if entry["cycle"] > cycle and entry["tag"] == tag:
+            history.append(entry)
+            if entry["grant"] or entry["discard"]:
+                break
+    return history
+
+
+def state_timeline(changes, initial=DEST_HEALTHY):
+    """State of one destination by cycle, from (first cycle, state) pairs."""
+    def state_at(cycle):
+        state = initial
+        for first, new in sorted(changes):
+            if cycle >= first:
+                state = new
+        return state
+    return state_at
+
+
+def check_judged(harness, append, state_at):
+    """A request is judged in its allocation cycle and, once a link request, in every cycle at the head.
+
+    Returns "local", "sent" or "discarded".
+    """
+    if state_at(append["cycle"]) in (DEST_FAILED, DEST_DRAINING):
+        assert append["token"] >= NUM_TAGS, append
+        assert (append["token"], ERR_DEST_FAILED) in harness.completions, append
+        return "local"
+    assert append["token"] < NUM_TAGS, append
+    alloc = next(a for a in harness.allocs if a[0] == append["cycle"])
+    history = head_history(harness, alloc)
+    assert history, append
+    for entry in history:
+        assert entry["abort"] == int(state_at(entry["cycle"]) == DEST_FAILED), (entry, append)
+    last = history[-1]
+    if last["grant"]:
+        assert not last["abort"]
+        return "sent"
+    assert last["discard"] and last["abort"], last
+    return "discarded"
+
+
+@cocotb.test()
+async def pipeline_latencies(dut):
+    harness = await start(dut)
+
+    # A read, from its AR handshake to the grant
+    harness.read(1, window_addr(1, 0x40))
+    await harness.settle()
+    ar_cycle = harness.ar_accept_cycles[-1]
+    alloc = harness.allocs[-1]
+    assert alloc[0] - ar_cycle == READ_ALLOC_AFTER_AR, (ar_cycle, alloc)
+    history = head_history(harness, alloc)
+    assert history[0]["cycle"] - alloc[0] == HEAD_AFTER_ALLOC, (alloc, history)
+    assert history[0]["grant"] and harness.headers[-1]["cycle"] == history[0]["cycle"]
+
+    # Writes whose AW is taken first and whose data follows later
+    for length in (0, 3):
+        harness.beats.clear()
+        harness.headers.clear()
+        harness.w_hold = True
+        first_aw = len(harness.aw_accept_cycles)
+        write = harness.write(2, window_addr(2, 0x100), length, seed=length)
+        await harness.cycles(8)
+        assert len(harness.aw_accept_cycles) == first_aw + 1
+        harness.w_hold = False
+        await harness.settle()
+        last_w = harness.w_accept_cycles[-1]
+        alloc = harness.allocs[-1]
+        assert harness.aw_accept_cycles[-1] < last_w - length
+        assert alloc[0] - last_w == WRITE_ALLOC_AFTER_LAST_W, (last_w, alloc)
+        assert harness.beats[0]["cycle"] - alloc[0] == HEAD_AFTER_ALLOC, (alloc, harness.beats[0])
+        expected_write_beats(harness, [write])
+
+    # A single-beat write whose W is shown before its AW
+    harness.beats.clear()
+    harness.headers.clear()
+    write = harness.write(3, window_addr(3, 0x80), 0, seed=9)
+    harness.aw.pop()
+    await harness.cycles(4)
+    harness.aw.append(write)
+    await harness.settle()
+    aw_cycle = harness.aw_accept_cycles[-1]
+    alloc = harness.allocs[-1]
+    assert alloc[0] - aw_cycle == WRITE_ALLOC_AFTER_AW_W_FIRST, (aw_cycle, alloc)
+    assert alloc[0] - harness.w_accept_cycles[-1] == WRITE_ALLOC_AFTER_LAST_W
+    assert harness.beats[0]["cycle"] - alloc[0] == HEAD_AFTER_ALLOC
+    expected_write_beats(harness, [write])
+
+
+@cocotb.test()
+async def health_change_in_every_pipeline_cycle(dut):
+    harness = await start(dut)
+    outcomes = {"local": 0, "sent": 0, "discarded": 0}
+
+    # The destination fails in each cycle from the AR handshake to after the
+    # grant, and is re-admitted likewise after a drain. A request allocated in
+    # the first cycle of the new state or later takes that state.
+    for initial, new in ((DEST_HEALTHY, DEST_FAILED), (DEST_DRAINING, DEST_HEALTHY)):
+        for offset in range(15):
+            harness.health.append((105, initial))
+            await harness.settle()
+            harness.plan_after_ar(offset, "health", 105, new)
+            harness.read(offset % 4, window_addr(5, offset * 64))
+            await harness.settle()
+            ar_cycle = harness.ar_accept_cycles[-1]
+            assert ar_cycle == harness.ar_shown_cycles[-1]
+            append = harness.appends[-1]
+            assert append["cycle"] == ar_cycle + READ_ALLOC_AFTER_AR
+            state_at = state_timeline([(ar_cycle + offset + 1, new)], initial)
+            outcome = check_judged(harness, append, state_at)
+            outcomes[outcome] += 1
+            if outcome == "sent":
+                assert harness.headers[-1]["tag"] == append["token"]
+    assert min(outcomes.values()) > 0, outcomes
+
+    # Allocation held by low power while the state changes every few cycles,
+    # with a request to a healthy destination behind it. The first request
+    # takes the state of the cycle in which low power lifts.
+    harness.health.append((105, DEST_HEALTHY))
+    await harness.settle()
+    changes = [(9, DEST_FAILED), (12, DEST_HEALTHY), (14, DEST_FAILED), (15, DEST_DRAINING), (17, DEST_HEALTHY)]
+    for release in range(7, 19):
+        harness.plan_after_ar(0, "knob", "lp_block", 1)
+        for first, state in changes:
+            harness.plan_after_ar(first - 1, "health", 105, state)
+        harness.plan_after_ar(release, "knob", "lp_block", 0)
+        harness.read(1, window_addr(5, release * 64))
+        harness.read(2, window_addr(6, release * 64))
+        await harness.settle()
+        ar_cycle = harness.ar_accept_cycles[-2]
+        append = harness.appends[-2]
+        assert append["cycle"] == ar_cycle + release
+        state_at = state_timeline([(ar_cycle + first, state) for first, state in changes])
+        outcomes[check_judged(harness, append, state_at)] += 1
+        assert harness.appends[-1]["cycle"] == append["cycle"] + 1
+        assert check_judged(harness, harness.appends[-1], state_timeline([])) == "sent"
+
+    # A request waiting for a free tag is failed in the first cycle of the failure
+    harness.knobs["free_hold"] = 1
+    harness.plan_after_ar(11, "health", 105, DEST_FAILED)
+    harness.read(2, window_addr(5, 0))
+    await harness.cycles(30)
+    ar_cycle = harness.ar_accept_cycles[-1]
+    append = harness.appends[-1]
+    assert append["cycle"] == ar_cycle + 12
+    assert check_judged(harness, append, state_timeline([(ar_cycle + 12, DEST_FAILED)])) == "local"
+    harness.knobs["free_hold"] = 0
+    harness.health.append((105, DEST_HEALTHY))
+    await harness.settle()
+
+
+@cocotb.test()
+async def head_held_for_credit_while_destination_fails(dut):
+    harness = await start(dut)
+    harness.knobs["hdr_ready"] = 0
+
+    # Three reads wait at the head, the pre-head and the queue. The first is
+    # sent in one cycle of credit, and the destination of the second fails
+    # around the cycle it reaches the head, while it waits there for credit.
+    for fail_offset in range(-3, 5):
+        first = len(harness.allocs)
+        for window in (1, 2, 3):
+            harness.read(0, window_addr(window, 0x200))
+        await harness.cycles(30)
+        allocs = harness.allocs[first:]
+        assert len(allocs) == 3
+        assert harness.requests[-1]["tag"] == allocs[0][1]
+        grant_cycle = harness.cycle + 4
+        harness.knobs_at[grant_cycle] = {"hdr_ready": 1}
+        harness.knobs_at[grant_cycle + 1] = {"hdr_ready": 0}
+        failed_from = grant_cycle + 1 + fail_offset
+        harness.health_at[failed_from - 1] = (102, DEST_FAILED)
+        await harness.cycles(20)
+
+        first_history = head_history(harness, allocs[0])
+        assert first_history[-1]["cycle"] == grant_cycle and first_history[-1]["grant"]
+        second_history = head_history(harness, allocs[1])
+        assert second_history[0]["cycle"] == grant_cycle + 1
+        failed = state_timeline([(failed_from, DEST_FAILED)])
+        for entry in second_history:
+            assert entry["abort"] == int(failed(entry["cycle"]) == DEST_FAILED), (fail_offset, entry)
+            assert not entry["grant"]
+        assert second_history[-1]["cycle"] == max(grant_cycle + 1, failed_from), (fail_offset, second_history)
+        assert second_history[-1]["discard"]
+        third_history = head_history(harness, allocs[2])
+        assert third_history[0]["cycle"] == second_history[-1]["cycle"] + 1
+        assert not any(entry["abort"] or entry["discard"] for entry in third_history)
+
+        harness.knobs["hdr_ready"] = 1
+        await harness.settle()
+        assert harness.headers[-1]["tag"] == allocs[2][1] and harness.headers[-1]["dst"] == 103
+        assert harness.headers[-2]["tag"] == allocs[0][1] and harness.headers[-2]["dst"] == 101
+        harness.health.append((102, DEST_HEALTHY))
+        harness.knobs["hdr_ready"] = 0
+        await harness.settle()
+
+
+@cocotb.test()
+async def credits_at_zero_with_same_cycle_return(dut):
+    harness = await start(dut)
+
+    # The model keeps every slot: reads of 63 beats leave one
+    harness.rsv_hold = True
+    for n in range(18):
+        harness.read(n % 4, window_addr(0, n * 256 % 4096), length=3 if n < 15 else 0)
+    await harness.settle()
+    assert len(harness.allocs) == 18
+
+    # The first of three reads takes the last slot in the cycle in which one
+    # comes back, the second takes that one, and the third waits
+    first = len(harness.allocs)
+    harness.plan_after_ar(READ_ALLOC_AFTER_AR - RSV_RETURN_DELAY, "rsv_free")
+    for n in range(3):
+        harness.read(0, window_addr(1, n * 64))
+    await harness.cycles(40)
+    ar_cycle = harness.ar_shown_cycles[-3]
+    allocated = [alloc[0] for alloc in harness.allocs[first:]]
+    assert ar_cycle + READ_ALLOC_AFTER_AR in harness.rsv_returns
+    assert allocated == [ar_cycle + READ_ALLOC_AFTER_AR, ar_cycle + READ_ALLOC_AFTER_AR + 1], (ar_cycle, allocated)
+
+    # With none left, the third read goes in the cycle after the next return
+    harness.rsv_free_at.add(harness.cycle + 2)
+    await harness.cycles(20)
+    assert len(harness.allocs) == first + 3
+    assert harness.allocs[-1][0] == harness.rsv_returns[-1] + 1
+
+    # A write allocates with none left in the cycle a slot comes back, and the
+    # read behind it takes that slot in the next cycle
+    first = len(harness.allocs)
+    harness.knobs["lp_block"] = 1
+    harness.write(1, window_addr(2, 0x40), 0, seed=5)
+    await harness.cycles(20)
+    harness.read(1, window_addr(2, 0x80))
+    await harness.cycles(20)
+    release = harness.cycle + 6
+    harness.knobs_at[release] = {"lp_block": 0}
+    harness.rsv_free_at.add(release - RSV_RETURN_DELAY)
+    await harness.cycles(20)
+    assert release in harness.rsv_returns
+    assert [alloc[0] for alloc in harness.allocs[first:]] == [release, release + 1]
+    assert harness.appends[-2]["write"] == 1 and harness.appends[-1]["reserve"] == 1
+
+    # Local tokens: four reads and four writes to an unmapped window take all eight
+    harness.local_hold = True
+    for n in range(NUM_LOCAL):
+        if n % 2:
+            harness.write(2, window_addr(9, n * 64), 0, seed=n)
+        else:
+            harness.read(2, window_addr(9, n * 64))
+    await harness.settle()
+    tokens = [token for token, code in harness.completions[-NUM_LOCAL:]]
+    assert tokens == [NUM_TAGS + index for index in range(NUM_LOCAL)]
+
+    # Token 3 comes back first. Then one request takes it in the cycle in
+    # which tokens 4 (read lane) and 1 (write lane) come back.
+    harness.local_free_at[(harness.cycle + 2, 1)] = 3
+    await harness.cycles(10)
+    harness.knobs["lp_block"] = 1
+    harness.read(2, window_addr(9, 0x800))
+    await harness.cycles(20)
+    release = harness.cycle + 4
+    harness.knobs_at[release] = {"lp_block": 0}
+    harness.local_free_at[(release - 1, 0)] = 4
+    harness.local_free_at[(release - 1, 1)] = 1
+    await harness.cycles(10)
+    assert (release, 0) in harness.local_returns and (release, 1) in harness.local_returns
+    assert harness.appends[-1]["cycle"] == release
+    assert harness.completions[-1] == (NUM_TAGS + 3, ERR_DECODE)
+
+    # The two returned tokens go out lowest first
+    for n in range(2):
+        harness.read(2, window_addr(9, 0x900 + n * 64))
+    await harness.settle()
+    assert [token for token, _ in harness.completions[-2:]] == [NUM_TAGS + 1, NUM_TAGS + 4]
+
+    # Everything comes back once the model lets go
+    harness.local_hold = False
+    harness.rsv_hold = False
+    await harness.settle()
+    harness.headers.clear()
+    harness.beats.clear()
+    writes = [harness.write(0, window_addr(0, n * 64), 0, seed=n) for n in range(8)]
+    await harness.settle()
+    expected_write_beats(harness, writes)
+
+
+@cocotb.test()
+async def reset_in_mid_traffic_with_credits_out(dut):
+    harness = await start(dut)
+
+    # Slots and local tokens are out, requests wait for them, and frees are
+    # on their way back when the reset comes
+    harness.rsv_hold = True
+    harness.local_hold = True
+    for n in range(6):
+        harness.read(n % 4, window_addr(9, n * 64))
+    for n in range(20):
+        harness.read(n % 4, window_addr(n % 8, n * 256 % 4096), length=3)
+        if n % 3 == 0:
+            harness.write(n % 4, window_addr(n % 8, 0x800), 3, seed=n)
+    harness.knobs["hdr_ready"] = 0
+    await harness.cycles(60)
+    assert len([a for a in harness.appends if a["reserve"]]) == NUM_SLOTS // 4
+    harness.rsv_free_at.add(harness.cycle + 1)
+    harness.local_free_at[(harness.cycle + 1, 0)] = 2
+
+    await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 0
+    harness.ar.clear()
+    harness.aw.clear()
+    harness.w.clear()
+    await harness.cycles(3)
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    release = harness.cycle
+    harness.knobs["hdr_ready"] = 1
+    for window in range(8):
+        harness.map_window(window, 100 + window)
+
+    # Every slot and token is free again: eight local completions take the
+    # tokens in order and a ninth waits, then reads take all the slots and
+    # the read after them waits. The first read is shown in the first cycle.
+    harness.read(0, window_addr(9, 0))
+    await harness.cycles(1)
+    for n in range(1, NUM_LOCAL + 1):
+        harness.read(0, window_addr(9, n * 64))
+    await harness.cycles(40)
+    assert harness.ar_accept_cycles[-NUM_LOCAL - 1] == release + 1
+    local = [c for c in harness.completions[-NUM_LOCAL:]]
+    assert local == [(NUM_TAGS + index, ERR_DECODE) for index in range(NUM_LOCAL)], local
+    appends = len(harness.appends)
+    harness.local_hold = False
+    await harness.settle()
+    assert len(harness.appends) == appends + 1
+
+    first = len(harness.allocs)
+    for n in range(NUM_SLOTS // 4 + 1):
+        harness.read(1, window_addr(n % 8, n * 256 % 4096), length=3)
+    await harness.cycles(60)
+    assert len(harness.allocs) - first == NUM_SLOTS // 4
+    harness.rsv_hold = False
+    await harness.settle()
+    assert len(harness.allocs) - first == NUM_SLOTS // 4 + 1
