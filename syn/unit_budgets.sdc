@@ -24,8 +24,7 @@ set block_ports {
 # share and the driver's output delay the rest. The reasons:
 #   receiver  the driver sends from flops and the receiver's logic is deep
 #             (the aperture subtract and local address add on cfg, the table's
-#             decode of a tag over its 512 entries, the health table's decode
-#             of a destination)
+#             decode of a tag over its 512 entries)
 #   driver    the driver's logic is deep and the receiver registers the signal
 #             (the completer's event pulses into the counters)
 #   through   the path also passes through the driver or the receiver from or
@@ -46,9 +45,10 @@ set uneven_splits {
   {atl_health    hcmd.rd_state          atl_regs      hcmd.rd_state          67.5 through}
   {atl_health    hcmd.rd_strikes        atl_regs      hcmd.rd_strikes        68.0 through}
   {atl_health    hcmd.rd_walk_busy      atl_regs      hcmd.rd_walk_busy      67.0 through}
-  {atl_health    lookup0.state          atl_ingress   hl_map.state           75.5 through}
-  {atl_health    lookup1.state          atl_ingress   hl_alloc.state         48.0 through}
-  {atl_health    lookup2.state          atl_ingress   hl_tx.state            30.5 through}
+  {atl_health    lookup0.state          atl_ingress   hl_alloc_next.state    25.5 through}
+  {atl_health    lookup1.state          atl_ingress   hl_alloc.state         25.5 through}
+  {atl_health    lookup2.state          atl_ingress   hl_tx_next.state       13.5 through}
+  {atl_health    lookup3.state          atl_ingress   hl_tx.state            13.5 through}
   {atl_ingress   alloc.gen              atl_ort       alloc.gen              68.0 through}
   {atl_ingress   alloc.tag              atl_ort       alloc.tag              43.0 through}
   {atl_ingress   alloc.tag              atl_timeout   alloc.tag              44.0 through}
@@ -59,9 +59,6 @@ set uneven_splits {
   {atl_ingress   cpl.valid              atl_rob       cpl_local.valid        74.5 through}
   {atl_ingress   drain.marker_ready     atl_health    drain.marker_ready     53.5 through}
   {atl_ingress   evt                    atl_regs      evt_ingress            67.0 through}
-  {atl_ingress   hl_alloc.dest          atl_health    lookup1.dest           10.5 through}
-  {atl_ingress   hl_map.dest            atl_health    lookup0.dest           38.0 through}
-  {atl_ingress   hl_tx.dest             atl_health    lookup2.dest            5.0 through}
   {atl_ingress   pwr.axi_activity       atl_link      pwr.axi_activity       66.5 through}
   {atl_ingress   rob.append_reserve     atl_rob       alloc.append_reserve   60.5 through}
   {atl_ingress   rob.append_token       atl_rob       alloc.append_token     74.0 through}
@@ -76,8 +73,8 @@ set uneven_splits {
   {atl_ingress   tx_data.valid          atl_link      req_data.valid         57.5 through}
   {atl_ingress   tx_hdr.hdr             atl_link      req_hdr.hdr            72.5 through}
   {atl_ingress   tx_hdr.valid           atl_link      req_hdr.valid          66.0 through}
-  {atl_link      cpl_data.ready         atl_completer cpl_data.ready         66.0 through}
-  {atl_link      inb.hdr                atl_completer inb.hdr                  10 receiver}
+  {atl_link      cpl_data.ready         atl_completer cpl_data.ready         60.0 through}
+  {atl_link      inb.hdr                atl_completer inb.hdr                   9 receiver}
   {atl_link      inb.sop                atl_completer inb.sop                29.5 through}
   {atl_link      pwr.lp_block           atl_completer pwr.lp_block           29.0 through}
   {atl_link      pwr.lp_block           atl_ingress   pwr.lp_block           19.0 through}
@@ -111,15 +108,13 @@ set uneven_splits {
   {atl_ort       tagstate.quarantined   atl_timeout   tagstate.quarantined   24.0 through}
   {atl_ort       tx.discard             atl_ingress   tx.discard             58.5 through}
   {atl_ort       tx.grant               atl_ingress   tx.grant               49.5 through}
-  {atl_regs      cfg                    atl_completer cfg                      10 receiver}
+  {atl_regs      cfg                    atl_completer cfg                       9 receiver}
   {atl_regs      cfg                    atl_ingress   cfg                      10 receiver}
+  {atl_regs      cfg                    atl_ort       cfg                    45.0 through}
   {atl_regs      hcmd.cmd_dest          atl_health    hcmd.cmd_dest            15 receiver}
   {atl_regs      hcmd.cmd_kind          atl_health    hcmd.cmd_kind            25 receiver}
   {atl_regs      hcmd.cmd_valid         atl_health    hcmd.cmd_valid           25 receiver}
   {atl_regs      hcmd.rd_dest           atl_health    hcmd.rd_dest           29.5 through}
-  {atl_rob       alloc.local_token      atl_ingress   rob.local_token        58.0 through}
-  {atl_rob       alloc.local_valid      atl_ingress   rob.local_valid        35.5 through}
-  {atl_rob       alloc.rsv_avail        atl_ingress   rob.rsv_avail          27.5 through}
   {atl_rob       ret.tag                atl_ort       ret.tag                  25 receiver}
   {atl_rsp_match rsp.ctx_rd_en          atl_ort       rsp.ctx_rd_en          55.5 through}
   {atl_rsp_match rsp.ctx_rd_tag         atl_ort       rsp.ctx_rd_tag         49.5 through}

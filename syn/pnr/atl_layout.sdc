@@ -49,25 +49,26 @@ set block_ports {
 #             spans both corners (some 200 ps at the slow corner in the
 #             bridge build's completer and link interface, which 15% of the
 #             period did not leave room for, and 60 to 110 ps at the fast
-#             corner behind the table's tag state, the reorder buffer's free
-#             slot count and the ingress's lookups and send tag)
+#             corner behind the table's tag state, the health manager's lookup
+#             answers and the ingress's send tag)
 # The shares fit the crossings of both builds as make synth times them, in
 # steps of 5% where they can, and leave every path through a unit at least
 # its own delay between the unit's input and output delays. The padding
 # shares, and req_data.ready that pays for the completer's, come from the
 # layouts that missed hold on them.
 set uneven_splits {
-  {atl_completer cpl_data.beats_m1      atl_link      cpl_data.beats_m1      22 padding}
-  {atl_completer cpl_data.sop           atl_link      cpl_data.sop           22 padding}
-  {atl_completer cpl_data.valid         atl_link      cpl_data.valid         22 padding}
+  {atl_completer cpl_data.beats_m1      atl_link      cpl_data.beats_m1      20 padding}
+  {atl_completer cpl_data.sop           atl_link      cpl_data.sop           20 padding}
+  {atl_completer cpl_data.valid         atl_link      cpl_data.valid         20 padding}
   {atl_completer evt                    atl_regs      evt_completer          77 driver}
   {atl_health    drain.marker_valid     atl_ingress   drain.marker_valid     25 through}
   {atl_health    hcmd.rd_state          atl_regs      hcmd.rd_state          75 through}
   {atl_health    hcmd.rd_strikes        atl_regs      hcmd.rd_strikes        70 through}
   {atl_health    hcmd.rd_walk_busy      atl_regs      hcmd.rd_walk_busy      70 through}
-  {atl_health    lookup0.state          atl_ingress   hl_map.state           80 through}
-  {atl_health    lookup1.state          atl_ingress   hl_alloc.state         45 through}
-  {atl_health    lookup2.state          atl_ingress   hl_tx.state            42 through}
+  {atl_health    lookup0.state          atl_ingress   hl_alloc_next.state    25 padding}
+  {atl_health    lookup1.state          atl_ingress   hl_alloc.state         25 padding}
+  {atl_health    lookup2.state          atl_ingress   hl_tx_next.state       20 padding}
+  {atl_health    lookup3.state          atl_ingress   hl_tx.state            20 padding}
   {atl_ingress   alloc.gen              atl_ort       alloc.gen              75 through}
   {atl_ingress   alloc.tag              atl_ort       alloc.tag              55 through}
   {atl_ingress   alloc.tag              atl_timeout   alloc.tag              55 through}
@@ -78,25 +79,22 @@ set uneven_splits {
   {atl_ingress   cpl.valid              atl_rob       cpl_local.valid        80 through}
   {atl_ingress   drain.marker_ready     atl_health    drain.marker_ready     65 through}
   {atl_ingress   evt                    atl_regs      evt_ingress            70 through}
-  {atl_ingress   hl_alloc.dest          atl_health    lookup1.dest           17 padding}
-  {atl_ingress   hl_map.dest            atl_health    lookup0.dest           30 through}
-  {atl_ingress   hl_tx.dest             atl_health    lookup2.dest           17 padding}
   {atl_ingress   rob.append_reserve     atl_rob       alloc.append_reserve   65 through}
   {atl_ingress   rob.append_token       atl_rob       alloc.append_token     80 through}
   {atl_ingress   rob.append_valid       atl_rob       alloc.append_valid     65 through}
-  {atl_ingress   tx.req_abort           atl_ort       tx.req_abort           45 through}
-  {atl_ingress   tx.req_send            atl_ort       tx.req_send            45 through}
+  {atl_ingress   tx.req_abort           atl_ort       tx.req_abort           25 through}
+  {atl_ingress   tx.req_send            atl_ort       tx.req_send            33 through}
   {atl_ingress   tx.req_tag             atl_ort       tx.req_tag             22 padding}
-  {atl_ingress   tx.req_valid           atl_ort       tx.req_valid           45 through}
+  {atl_ingress   tx.req_valid           atl_ort       tx.req_valid           25 through}
   {atl_ingress   tx_data.beats_m1       atl_link      req_data.beats_m1      20 padding}
-  {atl_ingress   tx_data.valid          atl_link      req_data.valid         65 through}
+  {atl_ingress   tx_data.valid          atl_link      req_data.valid         52 through}
   {atl_ingress   tx_hdr.valid           atl_link      req_hdr.valid          75 through}
-  {atl_link      cpl_data.ready         atl_completer cpl_data.ready         70 through}
+  {atl_link      cpl_data.ready         atl_completer cpl_data.ready         60 through}
   {atl_link      inb.hdr                atl_completer inb.hdr                25 padding}
   {atl_link      inb.sop                atl_completer inb.sop                45 through}
   {atl_link      pwr.lp_block           atl_completer pwr.lp_block           25 receiver}
   {atl_link      pwr.lp_block           atl_ingress   pwr.lp_block           20 through}
-  {atl_link      req_data.ready         atl_ingress   tx_data.ready          37 through}
+  {atl_link      req_data.ready         atl_ingress   tx_data.ready          27 through}
   {atl_link      req_hdr.ready          atl_ingress   tx_hdr.ready           25 through}
   {atl_link      rsp.hdr                atl_rsp_match rx.hdr                 25 through}
   {atl_link      rsp.sop                atl_rsp_match rx.sop                 25 through}
@@ -125,14 +123,13 @@ set uneven_splits {
   {atl_ort       tagstate.live          atl_timeout   tagstate.live          27 padding}
   {atl_ort       tagstate.quarantined   atl_timeout   tagstate.quarantined   27 padding}
   {atl_ort       tx.discard             atl_ingress   tx.discard             65 through}
-  {atl_ort       tx.grant               atl_ingress   tx.grant               60 through}
-  {atl_regs      cfg                    atl_completer cfg                    15 receiver}
+  {atl_ort       tx.grant               atl_ingress   tx.grant               45 through}
+  {atl_regs      cfg                    atl_completer cfg                    10 receiver}
   {atl_regs      cfg                    atl_ingress   cfg                    10 receiver}
   {atl_regs      cfg                    atl_ort       cfg                    45 through}
   {atl_regs      hcmd.cmd_dest          atl_health    hcmd.cmd_dest          15 receiver}
+  {atl_regs      hcmd.cmd_valid         atl_health    hcmd.cmd_valid         25 receiver}
   {atl_regs      hcmd.rd_dest           atl_health    hcmd.rd_dest           20 through}
-  {atl_rob       alloc.local_valid      atl_ingress   rob.local_valid        30 through}
-  {atl_rob       alloc.rsv_avail        atl_ingress   rob.rsv_avail          27 padding}
   {atl_rob       ret.tag                atl_ort       ret.tag                30 padding}
   {atl_rsp_match rsp.ctx_rd_tag         atl_ort       rsp.ctx_rd_tag         60 through}
   {atl_rsp_match rsp.evt_fits           atl_ort       rsp.evt_fits           45 through}
