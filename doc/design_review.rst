@@ -1,7 +1,7 @@
 Design review record
 ====================
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second review of the plan added cases 1 to 6 at the end of the table, and the Murphi models added their own counterexamples (M and P rows). Every fault below was fixed in the plan or the design, except M5, which is a rule on the link layer and the remote node. Later changes to the timeout pipeline, the error log capture and the low-power wake were reviewed the same way (C rows), and the L rows are faults that tests of those changes found. The registered reset was reviewed the same way (S rows). A test that fails today is listed in the known-issues list.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second review of the plan added cases 1 to 6 at the end of the table, and the Murphi models added their own counterexamples (M and P rows). Every fault below was fixed in the plan or the design, except M5, which is a rule on the link layer and the remote node. Later changes to the timeout pipeline, the error log capture and the low-power wake were reviewed the same way (C rows), and the L rows are faults that tests of those changes found. The registered reset was reviewed the same way (S rows), and so was the move of allocation and fast fail to registered inputs (A rows). A test that fails today is listed in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -202,3 +202,38 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - medium
      - The interface specification requires local memory's AXI slave to be reset with the block.
      - ``test_reset_local.test_reset_with_local_memory``
+   * - A1
+     - The health manager's lookup answers are a second copy of its bank update. A strike that reaches the fail threshold in the cycle a claimed response clears the same destination would load FAILED into the answers while the bank stays healthy, so a head waiting for credit is discarded with NOT_SENT and a new request fails with DEST_FAILED for one cycle. Two strikes that only reach the threshold together would be missed the other way.
+     - medium
+     - The bank flops and the answer flops take their next state from one function with the same hits, and a bound assertion requires every answer to equal the bank's state of the destination shown a cycle before.
+     - ``test_atl_health.test_lookup_one_update``, ``test_atl_health.test_lookup_every_change``, ``formal_health_gates``
+   * - A2
+     - A local token returned to the ingress when it is completed, rather than when its response has left on AXI, is handed out again while it still waits in its ID's list, and the new request overwrites its attributes.
+     - medium
+     - The reorder buffer returns a local token one cycle after the engine has returned its last R beat or its B response, and the credit checker counts a token as held until then.
+     - ``test_atl_rob.test_two_local_returns``, ``test_credits``, and ``atl_credit_chk`` in every top-level test
+   * - A3
+     - The reorder buffer's proofs assumed appends against its own slot count and local free list, which the change removes. Without them the solver appends a token still in a list, or more beats than there are slots.
+     - medium
+     - The harness keeps its own credits, filled only from the return ports, and assumes appends against them. The buffer's checker judges appends against its own count of held tokens and reserved beats.
+     - ``formal_rob_safety``, ``formal_rob_progress``
+   * - A4
+     - The credit checker's rule that an idle buffer leaves the ingress's counts full fires in the cycle after an allocation, while the append still sits in the buffer's input register.
+     - low
+     - The checker counts the buffer's tokens in flight from the append at its input port.
+     - ``atl_credit_chk`` in every top-level test
+   * - A5
+     - A slot count sized by the tag count truncates its reset value when the slot count is a parameter of its own, for example 8 tags with 512 slots, and no read is ever allocated.
+     - low
+     - The count is sized from NUM_SLOTS.
+     - ``make lint``, ``test_unit_ingress``
+   * - A6
+     - The new lookup stage holds a lone request in a cycle in which every other stage is empty. If it were left out of the ingress's busy term, ``lp_req`` could rise at IDLE_CYCLES = 1 and the request would wait for a whole handshake.
+     - low
+     - The busy term covers every pipeline stage, the pre-head and the head.
+     - ``test_power.test_power_single_requests_small_idle``
+   * - A7
+     - A request whose map stage fell in DRAINING and whose allocation falls in HEALTHY completed with DEST_FAILED from the earlier check, against a rule that judges at allocation only.
+     - low
+     - The map stage no longer looks up health. The interface specification judges a request in its allocation cycle only and gives the cycle counts at the ports.
+     - ``test_fail_sweep.test_readmission_stream``, ``test_fail_sweep.test_fail_sweep_read``, ``test_fail_sweep.test_fail_sweep_write``

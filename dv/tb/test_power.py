@@ -1,9 +1,10 @@
 """Low-power handshake at the top level of either build."""
 
 import os
+from collections import deque
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import FallingEdge, RisingEdge
 
 from atl_bridge_env import FAR_SOURCES, BridgeEnv
 from atl_env import window_dest
@@ -214,4 +215,310 @@ async def test_power_quarantine_holds(dut):
     await wait_for(env, lambda: env.model.quarantined_count() == 0, 500, "late release")
     rises = len(env.power.rises)
     await wait_for(env, lambda: len(env.power.rises) > rises, 2000, "lp_req after the late release")
+    await env.finish_bridge()
+
+
+# Single requests against a small IDLE_CYCLES
+
+SINGLE_ID = 5
+SINGLE_GAPS = range(21)
+
+# Fixed, so that the response side of every request takes the same time
+SINGLE_LATENCY = (24, 24)
+
+# AxVALID to the request's first cycle on the TX port when nothing stalls: 6 to
+# allocation, 5 to the head of the request queue and 1 to the port. The W beat
+# of a write presented with its AW is taken a cycle after the AW, so a write
+# takes one more.
+UNSTALLED_SEND = {False: 12, True: 13}
+ALLOCATION_TO_PORT = 6
+SLOW_WAKE = 10
+
+
+class SingleRequest:
+    def __init__(self, write, issue):
+        self.write = write
+        self.issue = issue
+        self.valid = None
+        self.taken = None
+        self.last_w = None
+        self.sent = None
+        self.response = None
+        self.done = None
+
+    def describe(self):
+        kind = "write" if self.write else "read"
+        return (f"{kind} with AxVALID in {self.valid}, taken in {self.taken}, sent in {self.sent}, "
+                f"response in {self.response}, completed in {self.done}")
+
+
+class SingleRequestTrace:
+    """Port events of one request at a time, sampled at the falling edge.
+
+    The next request of the plan is queued at the falling edge a gap after the
+    previous completion, so its AxVALID rises exactly gap + 1 cycles after that
+    completion. Doing both in one coroutine keeps the gap exact.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.requests = []
+        self.power = {}
+        self.plan = deque()
+        self.next_issue = None
+        self.next_write = False
+
+    def open_request(self):
+        if self.requests and self.requests[-1].done is None:
+            return self.requests[-1]
+        return None
+
+    def busy(self):
+        return bool(self.plan) or self.next_issue is not None or self.open_request() is not None
+
+    def start(self, write, cycle):
+        self.next_write = write
+        self.next_issue = cycle
+
+    async def run(self):
+        dut = self.env.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if self.env.in_reset or self.env.cycle == 0:
+                continue
+            cycle = self.env.cycle
+            self.power[cycle] = (int(dut.lp_req.value), int(dut.lp_ack.value))
+            self.sample(cycle)
+            if self.next_issue == cycle:
+                self.issue(cycle)
+
+    def issue(self, cycle):
+        self.next_issue = None
+        request = SingleRequest(self.next_write, cycle)
+        self.requests.append(request)
+        addr = 0x40 * (len(self.requests) % 64)
+        if request.write:
+            self.env.axi.write(SINGLE_ID, addr, 0)
+        else:
+            self.env.axi.read(SINGLE_ID, addr, 0)
+
+    def sample(self, cycle):
+        dut = self.env.dut
+        fail = self.env.fail
+
+        def high(name):
+            return bool(int(getattr(dut, name).value))
+
+        request = self.open_request()
+        valid = "s_axi_awvalid" if request is not None and request.write else "s_axi_arvalid"
+        if request is not None and request.valid is None and high(valid):
+            request.valid = cycle
+            if cycle != request.issue + 1:
+                fail(f"AxVALID of a single request rose in cycle {cycle}, queued in {request.issue}")
+
+        for channel, write in (("ar", False), ("aw", True)):
+            if high(f"s_axi_{channel}valid") and high(f"s_axi_{channel}ready"):
+                if request is None or request.write != write or request.taken is not None:
+                    fail(f"{channel.upper()} handshake in cycle {cycle} that no single request expects")
+                else:
+                    request.taken = cycle
+        if high("s_axi_wvalid") and high("s_axi_wready") and high("s_axi_wlast") and request is not None:
+            request.last_w = cycle
+
+        # Request on either TX lane
+        if high("tl_tx_h_valid") or (high("tl_tx_d_valid") and high("tl_tx_d_sop") and not high("tl_tx_d_vc")):
+            if request is None or request.sent is not None:
+                fail(f"request message in cycle {cycle} that no single request expects")
+            else:
+                request.sent = cycle
+
+        # First beat of the response on RX
+        if high("lk_rx_d_valid") and high("lk_rx_d_sop") and high("lk_rx_d_vc"):
+            if request is None or request.response is not None:
+                fail(f"response in cycle {cycle} that no single request expects")
+            else:
+                request.response = cycle
+
+        done = ((high("s_axi_rvalid") and high("s_axi_rready") and high("s_axi_rlast"))
+                or (high("s_axi_bvalid") and high("s_axi_bready")))
+        if done:
+            if request is None:
+                fail(f"AXI completion in cycle {cycle} with no single request open")
+                return
+            request.done = cycle
+            if self.plan:
+                self.next_write, gap = self.plan.popleft()
+                self.next_issue = cycle + gap
+
+
+def power_handshakes(power):
+    """(rise of lp_req, first cycle with lp_ack low again) of every handshake; None while it lasts."""
+    found = []
+    rise = None
+    acked = False
+    previous = 0
+    for cycle in sorted(power):
+        request, ack = power[cycle]
+        if request and not previous and rise is None:
+            rise, acked = cycle, False
+        if rise is not None:
+            if ack:
+                acked = True
+            elif acked:
+                found.append((rise, cycle))
+                rise = None
+        previous = request
+    if rise is not None:
+        found.append((rise, None))
+    return found
+
+
+def check_rises(env, trace, idle_cycles, label, first, last, handshakes):
+    """Every rise of lp_req in the sweep follows IDLE_CYCLES idle cycles.
+
+    A request occupies the block from the cycle after its AR or AW handshake
+    to the cycle of its R or B handshake, both included. lp_req is a flop, so
+    a rise seen in cycle k was decided in cycle k - 1, and cycles k -
+    IDLE_CYCLES to k - 1 must all be idle. A request taken in cycle k - 1
+    enters the block at that edge and could not have stopped it.
+    """
+    offsets = []
+    for rise, _ in handshakes:
+        if not first < rise <= last:
+            continue
+        occupant = None
+        last_busy = None
+        for request in trace.requests:
+            if request.taken is None or request.taken + 1 > rise - 1:
+                continue
+            busy_until = rise - 1 if request.done is None else min(request.done, rise - 1)
+            if last_busy is None or busy_until > last_busy:
+                occupant, last_busy = request, busy_until
+        if occupant is None:
+            continue
+        idle = rise - 1 - last_busy
+        if idle == 0:
+            env.fail(f"{label}: lp_req rose in cycle {rise} with a request in flight in "
+                     f"cycle {rise - 1}: {occupant.describe()}")
+        elif idle < idle_cycles:
+            env.fail(f"{label}: lp_req rose in cycle {rise} after {idle} idle cycles; "
+                     f"last request {occupant.describe()}")
+        if occupant.done is not None:
+            offsets.append(rise - occupant.done)
+    env.log.info("%s: lp_req rose %s cycles after the R or B handshake", label,
+                 sorted(set(offsets)))
+    return offsets
+
+
+def check_single_latency(env, requests, handshakes, label):
+    """Each request reaches the TX port on time, or late by at most what was left of the handshake it met."""
+    response_sides = {False: set(), True: set()}
+    waits = []
+    for request in requests:
+        if None in (request.valid, request.taken, request.sent, request.response, request.done):
+            env.fail(f"{label}: single request never finished: {request.describe()}")
+            continue
+        met = [(rise, fall) for rise, fall in handshakes
+               if rise <= request.sent and (fall is None or fall > request.valid)]
+        if any(fall is None for _, fall in met):
+            env.fail(f"{label}: request sent during an unfinished power handshake: {request.describe()}")
+            continue
+        allowed = sum(fall - max(rise, request.valid) for rise, fall in met)
+        extra = request.sent - request.valid - UNSTALLED_SEND[request.write]
+        waits.append((extra, allowed))
+        if extra < 0 or extra > allowed:
+            env.fail(f"{label}: request waited {extra} cycles beyond its unstalled latency with power handshakes "
+                     f"{met} (allowed {allowed}): {request.describe()}")
+
+        # Nothing is allocated from the rise of lp_req until lp_ack is low again
+        earliest_allocation = (request.last_w if request.write else request.taken) + 6
+        for rise, fall in met:
+            if earliest_allocation >= rise and request.sent < fall + ALLOCATION_TO_PORT:
+                env.fail(f"{label}: request sent in cycle {request.sent}, too early to have been allocated after "
+                         f"lp_ack fell in cycle {fall} (lp_req rose in {rise}): {request.describe()}")
+
+        response_sides[request.write].add(request.done - request.response)
+
+    for write, sides in response_sides.items():
+        if len(sides) > 1:
+            env.fail(f"{label}: {'B' if write else 'R'} handshakes came {sorted(sides)} cycles after the response "
+                     f"arrived, though no power handshake can overlap the response side")
+    env.log.info("%s: extra cycles to the TX port and the handshake left (extra, allowed) %s, "
+                 "response to R %s, to B %s", label, sorted(set(waits)), sorted(response_sides[False]),
+                 sorted(response_sides[True]))
+
+
+def landing(trace, request):
+    """Where AxVALID landed in the power handshake."""
+    return {(0, 0): "awake", (1, 0): "lp_req high, lp_ack low", (1, 1): "lp_req and lp_ack high",
+            (0, 1): "lp_req low, lp_ack high"}[trace.power[request.valid]]
+
+
+SINGLE_LANDINGS = {"awake", "lp_req high, lp_ack low", "lp_req and lp_ack high"}
+
+
+async def sweep_single(env, trace, idle_cycles, wake_delay, limit=30000):
+    label = f"IDLE_CYCLES {idle_cycles}, wake-up {wake_delay}"
+    env.link.lp_wake_delay = wake_delay
+    await env.write_reg("IDLE_CYCLES", idle_cycles)
+    await wait_for(env, lambda: not busy(env), 3000, "quiet ports")
+    first_index = len(trace.requests)
+    start = env.cycle
+
+    # An opening read, then reads and then writes, one after each gap
+    trace.plan.extend((False, gap) for gap in SINGLE_GAPS)
+    trace.plan.extend((True, gap) for gap in SINGLE_GAPS)
+    trace.start(False, env.cycle + 1)
+    while trace.busy() and env.cycle - start < limit:
+        await RisingEdge(env.dut.clk)
+    if trace.busy():
+        env.fail(f"{label}: single-request sweep unfinished after {limit} cycles")
+
+    # Let the block go quiet once more, so that the last rise is judged too
+    await env.cycles(idle_cycles + IDLE_SLACK + env.link.lp_ack_delay + 10)
+    end = env.cycle
+
+    requests = trace.requests[first_index:]
+    handshakes = power_handshakes(trace.power)
+    offsets = check_rises(env, trace, idle_cycles, label, start, end, handshakes)
+    check_single_latency(env, requests, handshakes, label)
+    if not offsets:
+        env.fail(f"{label}: lp_req never rose after a single request")
+        return
+
+    # Every cycle from two before the rise that the idle count leads to until
+    # two after lp_ack rose must get a request of each kind
+    rise = min(offsets)
+    wanted = set(range(-2, env.link.lp_ack_delay + 3))
+    for write in (False, True):
+        kind = "write" if write else "read"
+        landed = {}
+        to_rise = set()
+        for previous, request in zip(requests, requests[1:]):
+            if request.write == write and request.valid is not None and previous.done is not None:
+                landed.setdefault(landing(trace, request), []).append(request.valid - previous.done - 1)
+                to_rise.add(request.valid - previous.done - rise)
+        env.log.info("%s, %ss: gaps by where AxVALID landed %s", label, kind,
+                     {place: sorted(gaps) for place, gaps in landed.items()})
+        missing = SINGLE_LANDINGS - set(landed)
+        if missing:
+            env.fail(f"{label}: no single {kind} landed in {sorted(missing)}")
+        if wanted - to_rise:
+            env.fail(f"{label}: no single {kind} at {sorted(wanted - to_rise)} cycles "
+                     f"from the rise of lp_req")
+
+
+@cocotb.test()
+async def test_power_single_requests_small_idle(dut):
+    """Lone 64 B reads and writes at every gap after the last completion, with IDLE_CYCLES 1 and 2."""
+    env = await start(dut, SEED + 206)
+    env.remote.behavior[window_dest(0)] = Behavior(latency=SINGLE_LATENCY)
+    trace = SingleRequestTrace(env)
+    cocotb.start_soon(trace.run())
+
+    # A slow wake-up makes the handshake outlast the ingress pipeline
+    for idle_cycles in (1, 2):
+        for wake_delay in (0, SLOW_WAKE):
+            await sweep_single(env, trace, idle_cycles, wake_delay)
+    env.link.lp_wake_delay = 0
     await env.finish_bridge()
