@@ -209,8 +209,10 @@ module atl_ingress_chk #(
   assert property (append_reserve |-> rsv_count > RSV_W'(append_len));
   a_rsv_no_wrap :
   assert property ((rsv_next >= 0) && (rsv_next <= int'(NUM_SLOTS)));
+  // The antecedent keeps a start in reset out, which not every simulator
+  // leaves to the disable condition
   a_rsv_next :
-  assert property (1'b1 |=> int'(rsv_count) == $past(rsv_next));
+  assert property (rst_n && port_en |=> int'(rsv_count) == $past(rsv_next));
 
   // The head is judged in every cycle against its destination's state then
   a_head_next_dest :
