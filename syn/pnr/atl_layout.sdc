@@ -80,10 +80,10 @@ set uneven_splits {
   {atl_ingress   drain.marker_ready     atl_health    drain.marker_ready     65 through}
   {atl_ingress   evt                    atl_regs      evt_ingress            70 through}
   {atl_ingress   rob.append_reserve     atl_rob       alloc.append_reserve   65 through}
-  {atl_ingress   rob.append_token       atl_rob       alloc.append_token     80 through}
+  {atl_ingress   rob.append_token       atl_rob       alloc.append_token     75 through}
   {atl_ingress   rob.append_valid       atl_rob       alloc.append_valid     65 through}
   {atl_ingress   tx.req_abort           atl_ort       tx.req_abort           25 through}
-  {atl_ingress   tx.req_send            atl_ort       tx.req_send            33 through}
+  {atl_ingress   tx.req_send            atl_ort       tx.req_send            35 through}
   {atl_ingress   tx.req_tag             atl_ort       tx.req_tag             22 padding}
   {atl_ingress   tx.req_valid           atl_ort       tx.req_valid           25 through}
   {atl_ingress   tx_data.beats_m1       atl_link      req_data.beats_m1      20 padding}
@@ -91,10 +91,10 @@ set uneven_splits {
   {atl_ingress   tx_hdr.valid           atl_link      req_hdr.valid          75 through}
   {atl_link      cpl_data.ready         atl_completer cpl_data.ready         60 through}
   {atl_link      inb.hdr                atl_completer inb.hdr                25 padding}
-  {atl_link      inb.sop                atl_completer inb.sop                45 through}
+  {atl_link      inb.sop                atl_completer inb.sop                40 through}
   {atl_link      pwr.lp_block           atl_completer pwr.lp_block           25 receiver}
   {atl_link      pwr.lp_block           atl_ingress   pwr.lp_block           20 through}
-  {atl_link      req_data.ready         atl_ingress   tx_data.ready          27 through}
+  {atl_link      req_data.ready         atl_ingress   tx_data.ready          30 through}
   {atl_link      req_hdr.ready          atl_ingress   tx_hdr.ready           25 through}
   {atl_link      rsp.hdr                atl_rsp_match rx.hdr                 25 through}
   {atl_link      rsp.sop                atl_rsp_match rx.sop                 25 through}
@@ -130,7 +130,7 @@ set uneven_splits {
   {atl_regs      hcmd.cmd_dest          atl_health    hcmd.cmd_dest          15 receiver}
   {atl_regs      hcmd.cmd_valid         atl_health    hcmd.cmd_valid         25 receiver}
   {atl_regs      hcmd.rd_dest           atl_health    hcmd.rd_dest           20 through}
-  {atl_rob       ret.tag                atl_ort       ret.tag                30 padding}
+  {atl_rob       ret.tag                atl_ort       ret.tag                35 padding}
   {atl_rsp_match rsp.ctx_rd_tag         atl_ort       rsp.ctx_rd_tag         60 through}
   {atl_rsp_match rsp.evt_fits           atl_ort       rsp.evt_fits           45 through}
   {atl_rsp_match rsp.evt_gen            atl_ort       rsp.evt_gen            45 through}

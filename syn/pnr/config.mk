@@ -94,6 +94,10 @@ HOLD_SLACK_MARGIN_atl_link = 20
 # write data and at a completion code register, with no margin.
 HOLD_SLACK_MARGIN_atl_rob = 20
 
+# The completer missed hold by 1.0 ps at the fast corner at a data macro's
+# write data, with no margin.
+HOLD_SLACK_MARGIN_atl_completer = 20
+
 # The ingress lost 9 ps of hold at the fast corner between repair after the
 # clock tree and the routed layout, on hl_tx.dest.
 HOLD_SLACK_MARGIN_atl_ingress = 20
