@@ -93,11 +93,15 @@ Ingress handles one request per cycle. An AR enters its pipeline at once. An AW 
 
 ARREADY, AWREADY and WREADY are flops, so each is computed a cycle ahead from the room that the AR queue, the staging queue and the buffer will have after this cycle's pushes and pops. While a write is open, WREADY follows the room in the buffer, because the beat belongs to the oldest staged AW whose data is not complete. With no write open we raise WREADY only for an AW that is already waiting (AWVALID high and AWREADY low), because AXI holds that AW until it is taken, and the first beat then goes in the same cycle as its AW. A beat that comes with a fresh AW is taken one cycle after it. For example, a master that drives AW and its first W beat together against an idle port sees AWREADY in the first cycle and WREADY in the second.
 
-The AR skid queue and the write staging queue store the raw address. A stage of its own registers the request picked from them, and the aperture subtract runs from that register, split at bit 32 into a carry-select, because a 64-bit subtract straight from the AXI pins does not fit the cycle. The pipeline then checks the request, decodes the address through the map RAM, looks up the destination's health and the ID's class, and allocates. A link request takes the free-list head, reserves its read beats in the reorder buffer, appends its token to its ID's list, and is written to the context RAM and the timer RAM. The destination's health is looked up again in the allocation cycle, so a request that waited for a tag while its destination failed completes locally with DEST_FAILED instead of following the drain marker.
+The AR skid queue and the write staging queue store the raw address. A stage of its own registers the request picked from them, and the aperture subtract runs from that register, split at bit 32 into a carry-select, because a 64-bit subtract straight from the AXI pins does not fit the cycle. The pipeline then checks the request, decodes the address through the map RAM and reads the ID's class (stages 1 and 2), shows the destination to the health manager (stage 3), and allocates (stage 4). A link request takes the free-list head, reserves its read beats, appends its token to its ID's list in the reorder buffer, and is written to the context RAM and the timer RAM.
+
+Allocation decides from flops only. The health manager answers each lookup from a flop that holds the state the destination has in the cycle after it was shown, because the changes of the showing cycle are forwarded into it. Stage 3 shows its destination one cycle ahead, so stage 4 judges a request in its first cycle by that answer, and while it waits by the answer to its own destination. Either way the request is judged against the state its destination has in the allocation cycle, which the interface specification gives as the rule. A request that waited for a tag while its destination failed therefore completes locally with DEST_FAILED instead of following the drain marker. We split it this way because a lookup that returned in its own cycle would take the destination from ingress through the health manager's 1,024-way state mux and back into the allocation decision, across two unit boundaries, and no split of the period between the units leaves both sides room for that.
+
+The read slots and local tokens are counted in ingress too. ``rsv_count_q`` starts at the 512 slots, loses a read's beats in the cycle it allocates and gains one for each slot that the reorder buffer gives back. ``local_free_q`` holds a free bit per local token, and the lowest free token is taken next. The reorder buffer sends its returns from flops, a slot once it has passed through the slot free-list RAM and a local token one cycle after its last R beat or its B response was taken on AXI. The counts can therefore only lag the buffer's own, never run ahead of it, and a bound checker at the core holds them to that and to equality whenever the buffer is empty.
 
 When the free list is empty, ingress waits while any tag is PENDING or OUTSTANDING, because such a tag comes back within 1.25T. When every tag is QUARANTINED nothing comes back until a late response or a drain, so link requests complete locally with TAGS_QUARANTINED. The test is on all 512 quarantine bits, so a free list that only holds back a tag for the error log is waited out like an empty one.
 
-The TX stage takes the request queue in order. Reads and drain markers go to the header lane and writes to the data lane with their buffered beats. A head whose tag is ABORTED_UNSENT is discarded. A PENDING head whose destination is FAILED is first aborted by the table, which completes it with NOT_SENT, and is then discarded. Otherwise the head waits for credit and a session, and goes out on the table's grant. TX shows every link head to the table and tells it with ``req_send`` whether the head could launch in that cycle. Only the grant waits for ``req_send``, so a discard needs no credit, and an aborted write frees its buffer slots even while the link layer withholds credit.
+The TX stage takes the request queue in order. Reads and drain markers go to the header lane and writes to the data lane with their buffered beats. A pre-head register sits between the request queue and the head, so that the head's destination is shown to the health manager a cycle before it becomes the head, in the same way as stage 3 does for allocation. A head whose tag is ABORTED_UNSENT is discarded. A PENDING head whose destination is FAILED in that cycle is first aborted by the table, which completes it with NOT_SENT, and is then discarded. Otherwise the head waits for credit and a session, and goes out on the table's grant. TX shows every link head to the table and tells it with ``req_send`` whether the head could launch in that cycle. Only the grant waits for ``req_send``, so a discard needs no credit, and an aborted write frees its buffer slots even while the link layer withholds credit.
 
 Error log records
 -----------------
@@ -147,6 +151,8 @@ Destination health
 ------------------
 
 Each destination has a state and a 4-bit strike counter in flops, so strikes and clears never compete for a RAM port. A successful timeout adds a strike and a claimed response clears the destination's strikes. Entering FAILED starts an abort walk, writes one log record and raises the interrupt. A drain sends a marker through the request queue behind every earlier request. The drain's timer stands still while the low-power control holds back sending (from the rise of ``lp_req`` until ``lp_ack`` has fallen again), because the marker cannot leave before then and a slow wake-up would otherwise time the drain out. We chose this over starting the timer when the marker leaves on the link, which would need a report back from the TX stage. The drain's answer starts a release walk, and the destination stays DRAINING until that walk has finished, so no new request to it can be released by the old walk. An answer that no drain slot takes (wrong marker, source or session, or a drain that is no longer waiting) gives a drop pulse on a port of its own one cycle later, which the register block counts in ``CNT_DRAIN_DROPPED``.
+
+The four lookups of ingress (stage 3, stage 4, pre-head and head) each have an answer flop here. One function gives the next state of a destination from the control port, the clear and the two strike ports in the order the banks apply them, and both the bank flops and the answer flops take their value from it, so an answer can never differ from the bank. An answer flop loads only when its value changes.
 
 Completer
 ---------

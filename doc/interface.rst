@@ -202,7 +202,7 @@ Errors at AXI
      - DECODE
      - 2
      - DECERR
-   * - Destination FAILED or DRAINING when the request is looked up or allocated
+   * - Destination FAILED or DRAINING in the request's allocation cycle
      - DEST_FAILED
      - 3
      - SLVERR
@@ -396,6 +396,59 @@ When a destination becomes FAILED, every request it holds completes on AXI: pend
 
 Software starts a drain on a FAILED destination once its abort walk has finished (the status register shows it). The destination becomes DRAINING and a drain marker is sent behind every earlier request. Up to four drains can be in flight. The drain answer, which the completer sends only after every earlier request from this source has been answered, releases the destination's quarantined tags, and the destination returns to HEALTHY with no strikes once they are all released. A drain that gets no answer within DRAIN_TIMEOUT ticks, not counting the ticks from the rise of ``lp_req`` until ``lp_ack`` has fallen again, returns the destination to FAILED, is logged and raises an interrupt. Late responses that arrive while a destination is DRAINING release their own tags as usual. A drain answer is accepted only from the drained destination, with the marker number of a drain in flight and the current session. Any other drain answer, for example one that arrives after its drain timed out, is dropped and counted in CNT_DRAIN_DROPPED.
 
+When a request is judged
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A request is judged against its destination's state in the cycle in which it is allocated, and that state includes every change made in the cycle before. If the destination is FAILED or DRAINING in that cycle, the request completes locally with DEST_FAILED and never takes a tag. Otherwise it takes a tag and enters the request queue. A link request at the head of the request queue is judged again in every cycle it waits there, and a head whose destination is FAILED in that cycle is discarded and completes with NOT_SENT. Only SUSPECT and HEALTHY destinations get requests sent to them.
+
+The table gives what a request gets when its destination changes state while the request is on its way, with F the first cycle in the new state.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Where the request is in cycle F
+     - Failure (FAILED)
+     - Drain start (DRAINING)
+     - Re-admission (HEALTHY)
+   * - Not yet allocated, or allocated in F
+     - DEST_FAILED
+     - DEST_FAILED
+     - sent, completes normally
+   * - Allocated before F and not yet sent (in the request queue or at its head)
+     - NOT_SENT, never sent
+     - already completed with NOT_SENT, because a drain starts only after the abort walk has finished
+     - cannot happen, because requests to a DRAINING destination are never allocated
+   * - Sent before F
+     - DEST_ABORT_READ or DEST_ABORT_WRITE_UNKNOWN, then quarantined, unless its response is claimed first
+     - cannot happen
+     - cannot happen
+
+The cycles at the ports follow from the pipeline, counted with every queue empty, the link layer holding credit, a session written and nothing else in flight. Cycle 0 is the cycle in which the named transfer completes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - AR handshake
+     - allocation of that read
+     - 6
+   * - Last W beat taken, its AW already taken
+     - allocation of that write
+     - 6
+   * - Allocation
+     - first cycle at the head of the request queue, which is also the earliest send
+     - 5
+   * - Send
+     - the header, or a write's first beat, on ``tl_tx_h_*`` or ``tl_tx_d_*``
+     - 1
+   * - APB access to ``DEST_CMD`` (the cycle with PREADY high)
+     - first cycle in the new state (FORCE_FAIL, START_DRAIN, CLEAR)
+     - 1
+
+For example, a read whose AR is taken in cycle 100 is allocated in cycle 106. A FORCE_FAIL of its destination whose APB access completes in cycle 105 makes the destination FAILED from cycle 106, so the read completes with DEST_FAILED. If the access completes in cycle 106 instead, the read is allocated, reaches the head in cycle 111 and is discarded there with NOT_SENT. Had the access completed in cycle 111 or later, the read would have been sent in cycle 111, seen at the TX port in cycle 112, and aborted by the failure with DEST_ABORT_READ.
+
 Completer
 ---------
 
@@ -436,8 +489,10 @@ Where requests meet
      - Either abort can reach the tag first. The request completes once, with the timeout code (with its strike and log record) or with the destination-abort code.
    * - One tag, a late response and a drain release
      - Whichever comes first releases the tag, the other is dropped
-   * - One destination, a request looked up while it fails
-     - A request allocated before the failure is aborted by the failure. One allocated after it completes with DEST_FAILED.
+   * - One destination, a request in flight while it fails, starts draining or is re-admitted
+     - The request is judged in its allocation cycle and again at the head of the request queue, as `When a request is judged`_ gives
+   * - Read slots or a local token, the one that frees them and a request waiting for them
+     - The waiting request is allocated only once every slot or the token it needs has come back, and no later request is allocated ahead of it
    * - One destination, its strike and its clear in the same cycle
      - The clear wins
    * - One timer word, an allocation and the sweep in the same cycle
