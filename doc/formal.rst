@@ -207,7 +207,7 @@ We do not copy the lists. The model gives every append the next sequence number 
    * - ``a_ret_owed``
      - Return-done to the table names a link token whose response AXI has taken, once.
    * - ``a_local_free``, ``a_rsv``
-     - The free local token is never one that is still in use, and the read-beat reservation never exceeds the slots.
+     - Every local token and every reserved read slot comes back to the ingress exactly once on the return ports, a local token one cycle after its response left and a slot two cycles after its beat (both tasks).
    * - ``a_gap_r``, ``a_gap_b``
      - With R and B ready held high, R never goes more than 9 cycles in a row (B 7 cycles) without a transfer while the oldest token of some ID on that channel has completed (progress task only). In the checker the count stops while ready is low.
    * - ``a_ret_due``
@@ -230,10 +230,10 @@ The neighbour rules are assumptions here and assertions in the checker (``a_appe
 
    * - Assumption
      - Reason
-   * - A tag is appended again only after the table has seen its return-done, and a local token only when it is the free local token
-     - The table frees a tag after return-done, and ingress takes the local token that the buffer offers.
-   * - A link read reserves its beats, and the reservation is checked against ``rsv_avail``
-     - This is the ingress rule.
+   * - A tag is appended again only after the table has seen its return-done, and a local token only when the harness's own free bit for it is set
+     - The table frees a tag after return-done. Ingress keeps a free bit per local token and sets it only from the buffer's return port, as the harness does.
+   * - A link read reserves its beats only while the harness's own slot count, filled from the return port, covers them
+     - This is the ingress rule, with the count that ingress keeps.
    * - A completion names a live token that has none yet, at most one source per token. Only the local source completes a token in the cycle of its append, and only a local token.
      - Ingress completes local errors at append. Link completions follow the request on the link.
    * - A link read completes without error only after all of its beats, and with an error only before any beat. Beats come in order.
@@ -286,7 +286,7 @@ For every entry of a bank the harness forms the condition under which the RTL wr
      - 8 tags, ``BANK_TAGS`` 4, two groups
    * - ``health_gates``
      - ``atl_health``
-     - state, strikes, walk-busy and fail-pending bank
+     - state, strikes, walk-busy and fail-pending bank, and the four lookup answers, each of which must equal the bank's state of the destination shown in the cycle before
      - 8 destinations, ``BANK_W`` 4, two groups
    * - ``timeout_gates``
      - ``atl_timeout``

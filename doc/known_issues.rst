@@ -24,15 +24,10 @@ Missed targets and steps not run
 
    * - Item
      - State and reason
-   * - Layout (``make pnr``)
-     - Not passed. The builds are laid out unit by unit at full size, and 15 of the 17 unit layouts pass at both corners on the RTL of this candidate. The two misses, with their best figures (setup WC, hold WC, setup BC, hold BC in ps), both with every net routed and no DRC violation:
-
-       * requester ``atl_ingress``: +6.1, +20.3, +47.3, -6.6, on ``hl_tx.dest``, an output fed from flops whose hold padding at the fast corner competes with its setup room. Its lookup chain through the health manager and back leaves no more to move. Laid out six times on this RTL and twice on the earlier one.
-       * bridge ``atl_rob``: -41.3, +33.9, +26.1, -3.2, on ``alloc.rsv_avail`` (setup) and ``alloc.local_valid`` (hold), two outputs fed from flops at 27 % and 30 % of the period. Laid out twice on this RTL and twice on the earlier one. Widening both splits, which synthesis leaves room for, was not run.
-
-       The ingress was also laid out at a reduced size (``WBUF_BEATS=16``) and the bridge reorder buffer at ``NUM_TAGS=128 NUM_SLOTS=128``, with ``make layout_reduced_<build>_<unit>``. The layout notes give their figures.
-   * - Release
-     - The README stays at release candidate, because the two unit layouts above miss.
+   * - ``make pnr`` as one command
+     - Not run as one command. Its steps were run on one ``make synth`` run: every ``make layout_<build>_<unit>`` and ``make pnr_table``. The layout notes give the figures.
+   * - Reduced-size layouts
+     - Not run on this RTL, because every unit passes at full size.
 
 Weaknesses
 ----------
@@ -43,13 +38,13 @@ Weaknesses
    * - Item
      - Description
    * - Ideal-clock slack between runs
-     - The worst slack by ideal clocks in ``make synth`` moves with any change of the RTL, by up to a few hundred picoseconds, because every unit is built with the timing of its whole build and the sizing that synthesis leaves on large nets before repair changes with it. Two runs on the same RTL give the same netlist. Earlier RTL missed by 400.2 ps in the bridge build, from ``u_ingress.u_pipe.s3`` through the allocation-time health lookup, and by 24.2 ps on the completer's address slices after the shared FIFO change alone.
+     - The worst slack by ideal clocks in ``make synth`` moves with any change of the RTL, by up to a few hundred picoseconds, because every unit is built with the timing of its whole build and the sizing that synthesis leaves on large nets before repair changes with it. Two runs on the same RTL give the same netlist. A change in one unit therefore changes the netlist of every unit, and every unit must be laid out again. The completer's address add from ``cfg`` took 91 ps more in the last run of ``make synth`` than in the one before, although its RTL did not change.
    * - Allocation held for a queued log record
      - When a tag whose error log record waits for its context goes back into the free list, the table offers no tag until that record has read its context. The wait is at most LOG_WAIT_LIMIT + 2 cycles per record, and while records wait under a steady stream of response headers the matcher takes 16 beats in 17 cycles.
    * - Free-tag count after a drain
      - TAG_COUNT's free count lags the release of a large drain by a few hundred cycles while the release queue pushes tags into the free list.
    * - Formal proofs of the reorder buffer and the completer
-     - ``rob_safety`` and ``rob_progress`` are bounded at 11 and 14 cycles and ``completer_drain`` at 10. abc pdr did not finish and k-induction failed its induction step for lack of invariants over the lists, the walk and the output queues. The reorder-buffer harness uses 4 link tags and IDs 1 and 2 only. That every completer slot is eventually freed, and that one ID cannot starve another in the reorder buffer, are not proved.
+     - ``rob_safety`` and ``rob_progress`` are bounded at 11 and 14 cycles and ``completer_drain`` at 10. Within its depth ``rob_safety`` takes no R beat on AXI, and neither task reaches a returned read slot, so a slot returned a cycle early passes both proofs and is caught only by the unit test and the buffer's checker. abc pdr did not finish and k-induction failed its induction step for lack of invariants over the lists, the walk and the output queues. The reorder-buffer harness uses 4 link tags and IDs 1 and 2 only. That every completer slot is eventually freed, and that one ID cannot starve another in the reorder buffer, are not proved.
    * - Formal clock-gate checks
      - The gate proofs check, with the latch model of the gate, the write conditions that each harness names for its banks. A write path added to a bank must also be added to its harness, or a write with the gate shut would go unseen, and the proofs do not check that the right entry is written. The reorder buffer's R output queue and R output register are in no unit gate proof. The gated bank proof covers the queue's bank, and the register slice's unit test covers the register at its ports.
    * - Coverage scope
@@ -84,3 +79,11 @@ Weaknesses
      - With both SKID and GATE_CLOCK set, the slice's port register and skid entry share one clock gate. No instance and no unit test build uses that setting, so it is not tested.
    * - Port clock latency across corners
      - The layout's virtual port clock takes one latency from the soonest arrival of the unit's clock tree at the fast corner to the latest at the slow one, because the stock flow times both corners in one mode and ignored separate min and max latencies. Every output fed from flops therefore needs 100 to 200 ps of hold padding at the fast corner, which its side of the crossing must leave room for.
+   * - Wait for returned read slots and local tokens
+     - The interface specification gives the order in which a request waiting for read slots or a local token is allocated, but no bound on how soon after they come back. ``test_credits`` allows 2,000 cycles and saw 6 to 13 cycles from the response that freed them to the waiting request on the link or at AXI.
+   * - Reorder buffer busy term
+     - ``pwr.rob_busy`` leaves out the two-cycle delay line of returned read slots and the local token return flops. A return in flight therefore does not hold off ``lp_req``. It reaches the ingress within two cycles, far below any IDLE_CYCLES that lets a request finish, and nothing is allocated while ``lp_req`` is high anyway.
+   * - Assertions that start in reset
+     - The default simulator does not disable an assertion attempt that started in a cycle in which its disable condition was true, once that condition is false again at the end. Properties with ``|=>`` and ``$past`` must therefore keep such a start out in their antecedent, as ``a_rsv_next`` in the ingress checker does.
+   * - Health lookups of an unknown destination
+     - A request to a map entry that was never written carries an unknown destination into the lookups in four-state simulation. The ingress masks it, because such a request fails DECODE, and the health checker skips the cycles in which the presented destination is unknown.

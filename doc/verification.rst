@@ -287,6 +287,9 @@ A third set of tests runs on ``atl_bridge_top`` as well. ``dv/tb/atl_bridge_env.
    * - ``test_power_entry_inbound``, ``test_power_entry_axi``, ``test_power_exit``
      - an RX beat or an AXI request in every cycle of entry and exit, each answered, four-phase order kept, nothing sent while lp_req is high
      - R10
+   * - ``test_power_single_requests_small_idle``
+     - at IDLE_CYCLES 1 and 2, single reads and writes started 0 to 20 cycles after the last response, with a normal and a slow wake-up. lp_req never rises while a request is between its handshake and its response, only after IDLE_CYCLES idle cycles, and a request delayed by the handshake waits no longer than what is left of it
+     - low power, A6
    * - ``test_power_link_leaves``, ``test_power_quarantine_holds``
      - the link layer leaving on its own, and a quarantined tag keeping the block out of low power
      - low power
@@ -329,6 +332,42 @@ We do not rely on the reference model's header class to check the completer. ``d
    * - ``test_completer_header_extremes``
      - inbound requests on tags 0 and 511 from nodes 0x3FF, 0x0FF, 0x100 and 0x001 to node 0, then from 0x000, 0x0FF, 0x100 and 0x3FE to node 0x3FF (two sources sharing a master ID in each half). Each source and tag sends 20 messages (every generation, wrapping), writes of 64 B and 256 B with their read-backs, every session, class, prot and marker number, reserved bits set in some, the top line of the 64-bit address space, and VC 0 messages of types 3 to 7. Local memory answers OKAY, SLVERR, DECERR or after the latest local timeout (LOCAL_EPOCH_TICKS 16), and leaves RVALID and BVALID low in one cycle in five, between the beats of a burst too. The link advertises the smallest credits allowed (6 on VC 0 and 4 on VC 1), so answers wait for credit beside the requester's writes. Each half ends with a burst of 160 requests at once on tags from both ends of the range, where some reads get SLVERR or DECERR on one or two beats only
      - every completer answer word for word against the specification's layout, statuses 0 to 3, an error status (never OKAY) for a read with a bad beat, the local timeout window, ``CNT_CPL_LOCAL_TIMEOUT`` and ``CNT_CPL_LATE_DROPPED``, other VC 0 types dropped, every RX credit back at the end
+
+Destination changes on a request's way
+--------------------------------------
+
+``make test_fail_sweep`` runs ``dv/tb/test_fail_sweep.py`` on the requester build and ``make test_fail_sweep_bridge`` on the bridge build. Every run starts from reset, and the APB port is driven cycle by cycle so that a destination command completes in exactly the planned cycle. The expected code of each request comes from the rule and the cycle counts of the interface specification's section When a request is judged, which sit in one place at the top of the test. A small subclass of the reference model judges each request in its allocation cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_fail_sweep_read``, ``test_fail_sweep_write``
+     - One 64 B read (a 128 B write) to a destination that holds its responses, with FORCE_FAIL completing at every offset from 6 cycles before to 20 after the AR handshake (the last W beat). The code, whether and when the request reached the TX port, exactly one completion, the counters, ``TAG_COUNT`` and the log record of each run, and across the runs the switch from DEST_ABORT to NOT_SENT to DEST_FAILED at exactly the offsets the rule gives
+   * - ``test_drain_start_sweep``
+     - START_DRAIN swept the same way around a read to the failed destination, with reads to a healthy destination beside it. The read fails with DEST_FAILED and never reaches the link, one marker goes out behind every earlier request, and the drain finishes
+   * - ``test_readmission_stream``
+     - One read per cycle to a draining destination across its drain answer and release walk, at four phases of DEST_STATUS polling. Exactly one switch from DEST_FAILED to service on the link, no earlier than the answer, each read completed once, and DEST_STATUS agreeing with the switch to the cycle
+
+Read slots and local tokens
+---------------------------
+
+``make test_credits`` runs ``dv/tb/test_credits.py`` on the requester build and ``make test_credits_bridge`` on the bridge build. The ingress counts the free read slots and local tokens itself and the reorder buffer hands them back from flops, so these tests check the limits of the interface specification's section Requests at AXI exactly at their edges. The bound checker ``atl_credit_chk`` runs beside them and holds the ingress's counts to the buffer's own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_read_slots_at_the_edge``
+     - 128 reads of 256 B hold all 512 slots and the next read waits. A waiting 256 B read goes only with the fourth returned slot, and requests behind it never pass it. 32 single-beat slots returned back to back let exactly 32 waiting reads go
+   * - ``test_local_tokens_at_the_edge``, ``test_local_token_goes_to_the_oldest``
+     - 64 local completions held behind link requests on their IDs, so the 65th local request and every request behind it wait, none fails or is lost, and all complete once and in order. Local completions on R and B meet new local requests in one cycle. A freed token goes to the oldest waiting request
+   * - ``test_reset_one_cycle_with_credits_in_use``, ``test_reset_several_cycles_with_credits_in_use``
+     - A reset of one and of six cycles with every slot held, tokens in use, R and B held and responses in flight. After it exactly 512 slots and 64 tokens are free again and nothing from before the reset appears
+   * - ``test_random_mix_wraps_credits``
+     - 6,000 requests on 12 IDs with long R and B stalls, going round the slots about 15 times and the tokens 26 times, against the model, and then the exact limits again, so a leak would show
 
 Resets against the port rules
 -----------------------------
@@ -398,6 +437,21 @@ The testbenches of the ingress, the reorder buffer, the link interface and the c
    * - health manager
      - ``test_drain_low_power``
      - a drain started in low power is timed only once the link is up again, so a wake-up longer than the drain timeout still lets the answer in
+   * - ingress
+     - ``pipeline_latencies``
+     - the cycle counts of the interface specification's section When a request is judged, for reads and for writes of one and four beats
+   * - ingress
+     - ``health_change_in_every_pipeline_cycle``, ``head_held_for_credit_while_destination_fails``
+     - a failure and a re-admission in every cycle from the AR to after the grant, while allocation waits for a tag or for low power, and while the head waits for credit, each against the unit model's judgement in the allocation cycle and at the head
+   * - ingress
+     - ``credits_at_zero_with_same_cycle_return``, ``reset_in_mid_traffic_with_credits_out``
+     - the last read slot taken in the cycle one comes back, two local returns and a local allocation in one cycle, and full counts after a reset with credits out
+   * - reorder buffer
+     - ``test_credit_return_at_zero``, ``test_two_local_returns``, ``test_slots_exhausted``, ``test_reset_returns_in_flight``
+     - every slot and local token returned exactly once, on its own lane and no earlier than its slot has passed the free list, with the environment allocating only what came back, and no stale return after a reset
+   * - health manager
+     - ``test_lookup_every_change``, ``test_lookup_one_update``, ``test_lookup_reset``
+     - every kind of state change with the destination on all four lookups and with the lookups moving every cycle, a command, both strike ports and a clear in one update, and the answers through a reset
 
 Unit tests of the shared modules
 --------------------------------
@@ -608,6 +662,15 @@ Each cover point below must be hit at least once by ``make coverage``, and the r
    * - ``c_drain_dropped``
      - A drain answer is dropped and counted in CNT_DRAIN_DROPPED
      - unit ``health``, ``test_log``
+   * - ``c_lookup_forwarded``
+     - A health lookup answer differs from the state its destination had in the cycle it was shown, because a change of that cycle was forwarded into it
+     - unit ``health`` (``test_lookup_every_change``)
+   * - ``c_s4_state_change_while_held``, ``c_head_fails_on_arrival``
+     - The allocation stage waits while its destination changes state, and a head's destination is FAILED in its first cycle at the head
+     - unit ``ingress`` (``health_change_in_every_pipeline_cycle``), ``test_fail_sweep``
+   * - ``c_rsv_return_at_zero``, ``c_two_local_returns_with_take``
+     - A read slot comes back while the ingress holds none, and two local tokens come back in a cycle in which a local request takes one
+     - unit ``ingress`` (``credits_at_zero_with_same_cycle_return``), ``test_credits``
 
 Running
 -------
