@@ -1,7 +1,7 @@
 Protocol models
 ===============
 
-The tag lifecycle is the part of Ashtabula-TL where a slip corrupts data or hangs an AXI ID, so we model-checked it in Murphi before writing atl_ort and atl_rob. There are two models in ``dv/murphi``. The message model follows requests, responses, drain markers and their answers between the requester and one remote node, with every step atomic. The pipeline model follows atl_ort and atl_rob cycle by cycle, with the registers and RAM latencies of the architecture description, so that it catches the races that only exist because a stage reads state that another stage writes later. Both are checked with rumur, and ``make model`` runs them outside CI.
+The tag lifecycle is the part of Ashtabula-TL where a slip corrupts data or hangs an AXI ID, so we model-checked it in Murphi before writing atl_ort and atl_rob. There are two models in ``dv/murphi``. The message model follows requests, responses, drain markers and their answers between the requester and one remote node, with every step atomic. The pipeline model follows the ingress's allocation stage and TX head, atl_ort and atl_rob cycle by cycle, with the registers and RAM latencies of the architecture description, so that it catches the races that only exist because a stage reads state that another stage writes later. Both are checked with rumur, and ``make model`` runs them outside CI.
 
 Each model has a few ``FIX_`` constants. Each one selects a rule that the models showed to be wrong as first planned, or a bypass that the RTL needs. With every flag true the model passes. ``make model`` also builds one copy per flag with that flag false and requires the checker to find the counterexample, so every check below is known to be able to fail.
 
@@ -25,7 +25,13 @@ The checks are:
 Pipeline model
 --------------
 
-One rule is one clock cycle. Its inputs are an AXI request at the allocation stage, a response at the matcher, an environment event (an entry becoming due, a destination failure, or a drain answer), TX credit, R ready and whether the abort lanes are free this cycle. The lanes may idle because, in the full design, other tags' bits can sit ahead in the expired map.
+One rule is one clock cycle. Its inputs are a request in S3 (a read or a write, and its destination), a response at the matcher, an environment event (an entry becoming due, a failure of destination 0, the start of its drain, or its drain answer), TX credit, R ready and whether the abort lanes are free this cycle. The lanes may idle because, in the full design, other tags' bits can sit ahead in the expired map.
+
+The model starts at the ingress's lookup stage S3, which is not a register here. Its request is the input of the cycle in which S4 takes it. This also covers a real S3 that holds its request while S4 waits, because S3 only drives a lookup whose answer is loaded again at every edge. S4 holds one request and judges it in every cycle against its destination's state in that cycle. If the destination is FAILED or DRAINING, the request completes locally with DEST_FAILED once a local token is free. Otherwise it takes a link tag if one is free and, for a read, the ingress's read slot count is not zero. If no tag is free and every tag is QUARANTINED, it completes locally with TAGS_QUARANTINED, and in any other case it waits. Requests go to destination 0, which can fail, and in some runs also to destination 1, which stays HEALTHY. The second destination is there so that two requests in a row can need different lookup answers.
+
+The health manager's four lookup ports are registers. At every edge, each one loads the state that its destination field held in that cycle, after that cycle's change (a failure, a drain start or a re-admission). S4 uses the S3 port's answer in the cycle after it loaded and its own port's answer while it waits. A link request goes into the request queue, and the pre-head register P can take it from there in the next cycle. P loads when it is empty or moves into the head register H, and H loads when it is empty or leaves. The head's FAILED check uses the P port's answer in the cycle after H loaded and the H port's answer after that. The destination fields of S4, P and H are data flops without reset. A failure starts the abort walk. The drain can start once that walk and its done pulse are over, and its answer, which comes only when no response of destination 0 is left at the remote node, starts the release walk. The done pulse of the release walk makes the destination HEALTHY again. A walk matches a tag by the destination in the tag's context, so the model takes it that the write register's bypasses cover a timer entry's destination field as they cover its age.
+
+The ingress keeps the read slot count and the local token bitmap, and the reorder buffer sends its returns from flops. A link read takes one slot, because every read is one beat here. The ROB returns the slot through a delay line of ``RELEASE_DELAY`` flops that starts on the read's accepted beat. A local completion takes the lowest free local token, and the ROB returns the token from the R or B return flop in the cycle after its response was accepted on AXI. When a return and an allocation fall in the same cycle, the ingress counts both.
 
 In one cycle atl_ort judges every event against its registered state: allocation, the sent grant, response claim, late release, the aborts and drain releases from the read and write lanes, TX discard and return done, with the priorities of the architecture description. The matcher holds the response data one stage, so a claim writes done one cycle later. Aborts and local completions write done in their own cycle. A tag that becomes idle goes into the release queue, which writes one tag per cycle into the free list.
 
@@ -35,14 +41,28 @@ A timer entry is either due or not, and the environment makes the entry of a liv
 
 Each channel has the ID's head and tail pointers, the next-pointer RAM (one read and one write port, the read registered and returning old data on a same-cycle write), the done and error flops, a ready queue and a priority ready queue, and the return engine. The engine walks the list: on the accepted beat of its token, the next-pointer RAM output becomes the head and the engine's next token, and done is checked on that registered token in the next cycle. Done-while-head and head-while-done are evaluated in one place with the cycle's done writes forwarded.
 
+A tag is sent again only once the response of its previous request has arrived, so the generation never decides a claim in this model. We therefore keep a single generation value and check instead that a response at the remote node always belongs to an OUTSTANDING or QUARANTINED tag.
+
 The checks are: no token is completed twice, no token is pushed twice or both pushed and walked, returns follow allocation order per channel, the engine only returns the head of its list, every busy token that is not done has a live tag or a claim in the matcher stage, every done head is owned by a ready queue or the engine, a timeout abort that succeeds hits a request whose own entry is due and a walk abort one whose destination has failed, and no tag is sent again while a response of its previous request is still with the remote node.
 
+The ingress has checks of its own. A request whose destination is FAILED or DRAINING in its allocation cycle completes with DEST_FAILED and gets no tag. A request whose destination is HEALTHY in that cycle never completes with DEST_FAILED. No request is sent in a cycle in which its destination is FAILED or DRAINING. The ingress never offers a local token that the ROB still holds, its read slot count never exceeds the slots that the ROB has not reserved, and both are full whenever the ROB holds no token and no return is on its way.
+
 ``FIX_WRITE_FORWARD`` and ``FIX_WRITE_MERGE`` each take out one of the two bypasses around the write register. Without either one, the checker finds a new request aborted because its tag's previous entry was judged in its place. The timeout unit test ``test_allocation_around_read`` covers both cycles in simulation. ``FIX_CLEAR_MARK`` takes out the live filter of the two maps, which is how the RTL makes the clear of case P2 win over a mark.
+
+``FIX_LOOKUP_FORWARD`` takes the same-cycle change out of the lookup answers, so every answer is a cycle old. The checker finds a read to destination 0 that enters S4 in the cycle in which the destination fails. In the next cycle, the first in which the destination is FAILED, the read still sees HEALTHY and gets a tag.
+
+``FIX_FRESH_SELECT`` makes S4 use its own port's answer in its first cycle as well. That answer belongs to whatever destination S4 held in the cycle before. In the checker's trace, the first read after reset goes to destination 0 and enters S4 in the cycle in which destination 0 fails. S4's destination field still holds its power-up value (destination 1 in the model), so the read is judged HEALTHY and gets a tag. A read to destination 0 right behind a request to destination 1 goes wrong the same way.
+
+``FIX_HEAD_FRESH`` is the same fault at the head. A read to destination 0 moves into H in the cycle in which the destination fails. The next cycle uses the H port's answer, which is for the destination that H's field held before (its power-up value in the checker's trace, so HEALTHY), and the read is sent while its destination is FAILED.
+
+``FIX_RETURN_AND_ALLOC`` lets an allocation's update of a count win over a return in the same cycle. The checker finds a read allocated in the cycle in which an earlier read's slot comes back, and once everything is idle the ingress counts one slot fewer than the ROB has free.
+
+The return flops have no flag, because we found no hazard in their timing. Outside ``make model`` we also ran the pipeline and pipeline_credits configurations with every return taken in the cycle in which the ROB frees the token or slot, and both passed, so the flops are there for timing only. A local token returned one cycle after its completion is written, instead of after its response was accepted on AXI, fails at once, because the ingress then offers a token that is still in its ID list.
 
 Sizes and results
 -----------------
 
-Generations are counted modulo 2, so a tag's generation wraps on its second allocation. The table gives the runs of ``make model`` that must pass, with the numbers from our last run on a shared, busy machine. The whole target took 9.5 minutes there, including the counterexample runs.
+In the message model, generations are counted modulo 2, so a tag's generation wraps on its second allocation. The table gives the runs of ``make model`` that must pass, with the numbers from our last runs on a shared, busy machine. The message rows come from a run on every hardware thread, in which the whole target took 9.5 minutes including the counterexample runs. The pipeline rows come from a later run with two threads per verifier (``MODEL_THREADS=2``), in which the whole target took 12.5 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -64,22 +84,36 @@ Generations are counted modulo 2, so a tag's generation wraps on its second allo
      - 1,636,176
      - 22 s
    * - pipeline
-     - 2 tags, 1 local token, 1 ID, reads only, every input sequence
-     - 554,096
-     - 83 s
+     - 2 tags, 1 local token, 2 read slots returned one cycle late, 1 ID, 1 destination, reads only, every input sequence
+     - 504,582
+     - 89 s
+   * - pipeline_dests
+     - as above with a second destination that stays HEALTHY, and no timeouts
+     - 502,779
+     - 85 s
+   * - pipeline_credits
+     - 2 local tokens, 2 read slots returned two cycles late, 2 destinations, no timeouts and no drains
+     - 387,172
+     - 65 s
    * - pipeline_writes
-     - reads and writes, both lanes and both engines, first 22 cycles after reset
-     - 1,587,891
-     - 168 s
+     - reads and writes, both lanes and both engines, first 15 cycles after reset, one thread
+     - 395,747
+     - 130 s
+   * - pipeline_credits_writes
+     - 2 local tokens, 2 read slots returned two cycles late, 1 destination, reads and writes, no timeouts and no drains, first 14 cycles after reset, one thread
+     - 271,769
+     - 64 s
 
 What the models leave out:
 
 * More than one destination, and a third tag. A second destination at three requests ran for four minutes without finishing, and a third tag at four requests for two and a half, so we stopped both. The source-node check and drains of one destination while another is busy are left to simulation.
 * Resets together with four requests, duplicates and silent requests. One reset at four requests ran past five minutes. The reset run keeps the rest.
-* In the pipeline model, the full state space with writes. With reads and writes together the state space does not finish within five minutes, so that run is limited to 22 cycles. The write engine is the read engine's logic on its own list, and the full run covers that logic on reads.
+* In the pipeline model, the full state space with writes. With reads and writes together the state space does not finish within five minutes, so that run is limited to 15 cycles. It runs on one thread, because rumur's threads do not search breadth first, and with several of them a bounded run skips states that a thread first reaches on a longer path. The write engine is the read engine's logic on its own list, and the full runs cover that logic on reads.
+* In the pipeline model, timeouts together with a second destination or with two local tokens. Each of these ran for ten minutes on one thread without finishing, so the runs with two destinations or two local tokens have no timeouts. The main run has one destination and one local token, so an allocation never meets a local token's return there, and its read slots come back one cycle late, so S4 never waits for a slot. The credits runs leave out drains as well, to stay well inside five minutes, and only the bounded one has writes, which is where two local tokens come back in the same cycle on the R and B lanes.
+* In the pipeline model, the ingress stalls other than tags, local tokens and read slots (request queue space, the power handshake), the drain marker in the request queue, and reads longer than one beat.
 * More than one ID per channel, so the priority ready queue never has to choose between IDs, and data beats (every token returns in one beat).
 * In the timeout engine, more than one entry per timer word, the epoch counters themselves, and more than one walk at a time. A walk request reaches the walk slot at once, without the request flags and the health manager's registers, and the health manager turns the destination HEALTHY in the cycle of the done pulse.
-* Strikes, the SUSPECT state, credits counted in beats, the power handshake and APB.
+* Strikes, the SUSPECT state, credits counted in beats, the power handshake and APB. Without strikes, at most one change of state reaches the lookups in a cycle, so the order in which the forwarding applies the control port and the two strike ports is not checked.
 
 Rules the plan left open
 ------------------------
@@ -175,4 +209,4 @@ Second-review cases
 Running the models
 ------------------
 
-``make model`` runs ``dv/murphi/run.sh``, which writes the generated C, the verifiers and their logs to ``build/model`` (set ``MODEL_BUILD`` to change it). It needs rumur and a C compiler. The verifiers are compiled with ``-O2 -mcx16`` and use every hardware thread. A run that takes more than five minutes (``MODEL_LIMIT``, in seconds) counts as a failure. The script prints one line per run and exits non-zero if any run failed. A counterexample trace is at the end of that run's log.
+``make model`` runs ``dv/murphi/run.sh``, which writes the generated C, the verifiers and their logs to ``build/model`` (set ``MODEL_BUILD`` to change it). It needs rumur and a C compiler. The verifiers are compiled with ``-O2 -mcx16`` and use every hardware thread, or ``MODEL_THREADS`` threads if it is set. A bounded run always uses one. A run that takes more than five minutes (``MODEL_LIMIT``, in seconds) counts as a failure. The script prints one line per run and exits non-zero if any run failed. A counterexample trace is at the end of that run's log.

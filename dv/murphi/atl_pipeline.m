@@ -1,11 +1,19 @@
--- Ashtabula-TL atl_ort and atl_rob, cycle by cycle
+-- Ashtabula-TL allocation, atl_ort and atl_rob, cycle by cycle
 
 const
   TAGS: 2;
   LOCALS: 1;
-  GENS: 2;
+
+  -- A tag is sent again only after its response has come back, so the
+  -- generation never decides a claim here and one value is enough.
+  GENS: 1;
   TOKENS: TAGS + LOCALS;
+  SLOTS: 2;
+  RELEASE_DELAY: 1;
+  DESTS: 1;
   WRITES: false;
+  TIMEOUTS: true;
+  DRAINS: true;
 
   -- Each flag selects the corrected rule. Setting one to false brings back
   -- the rule as first planned, and the model then finds its counterexample.
@@ -16,10 +24,15 @@ const
   FIX_WALK_OWNS_HEAD: true;
   FIX_WRITE_FORWARD: true;
   FIX_WRITE_MERGE: true;
+  FIX_LOOKUP_FORWARD: true;
+  FIX_FRESH_SELECT: true;
+  FIX_HEAD_FRESH: true;
+  FIX_RETURN_AND_ALLOC: true;
 
 type
   Tag: 0..TAGS-1;
   Token: 0..TOKENS-1;
+  Local: 0..LOCALS-1;
   Gen: 0..GENS-1;
   Kind: enum { READ, WRITE };
   Link: enum { FREE, PENDING, OUTSTANDING, QUARANTINED, ABORTED_UNSENT };
@@ -28,26 +41,53 @@ type
   WalkPhase: enum { WALK_FREE, WALK_WAIT, WALK_PASS, WALK_END };
   LaneKind: enum { LANE_TIMEOUT, LANE_DEST, LANE_RELEASE };
   Arrival: enum { NO_ARRIVAL, ARRIVE_READ, ARRIVE_WRITE };
+  Decision: enum { WAIT, LINK_TAG, LOCAL_DEST_FAILED, LOCAL_TAGS_QUARANTINED };
+
+  -- Destination 0 can fail. Destination 1 stays HEALTHY, so that two
+  -- requests in a row can need different lookup answers.
+  Dest: 0..1;
 
   -- A response input of TAGS means none. An event below TAGS makes that
-  -- tag's timer entry due, TAGS is none, TAGS+1 fails the destination and
-  -- TAGS+2 delivers its drain answer.
+  -- tag's timer entry due, TAGS is none, TAGS+1 fails destination 0,
+  -- TAGS+2 starts its drain and TAGS+3 delivers the drain answer.
   Response: 0..TAGS;
-  Event: 0..TAGS+2;
+  Event: 0..TAGS+3;
 
 var
+  -- ingress allocation stage and the credits kept there
+  s4_valid: boolean;
+  s4_kind: Kind;
+  s4_dest: Dest;
+  s4_fresh: boolean;
+  local_free: array [Local] of boolean;
+  rsv_count: 0..SLOTS;
+
+  -- registered lookup answers of the health manager
+  answer_alloc_next: Health;
+  answer_alloc: Health;
+  answer_tx_next: Health;
+  answer_tx: Health;
+
   -- atl_ort
   link: array [Tag] of Link;
   busy: array [Tag] of boolean;
   gen: array [Tag] of Gen;
   kind: array [Tag] of Kind;
+  dest: array [Tag] of Dest;
   free_count: 0..TAGS;
   free_list: array [0..TAGS-1] of Tag;
   release_pending: array [Tag] of boolean;
 
-  -- request queue and remote node
+  -- request queue, pre-head and head registers, and the remote node
   tx_count: 0..TAGS;
   tx_queue: array [0..TAGS-1] of Tag;
+  pre_valid: boolean;
+  pre_tag: Tag;
+  pre_dest: Dest;
+  tx_head_valid: boolean;
+  tx_head_tag: Tag;
+  tx_head_dest: Dest;
+  tx_head_fresh: boolean;
   remote_valid: array [Tag] of boolean;
   remote_gen: array [Tag] of Gen;
 
@@ -87,8 +127,8 @@ var
   -- atl_rob, one ID, channel R for reads and B for writes
   done: array [Token] of boolean;
   aborted: array [Token] of boolean;
-  local_busy: boolean;
-  local_kind: Kind;
+  local_busy: array [Local] of boolean;
+  local_kind: array [Local] of Kind;
   head_valid: array [Kind] of boolean;
   head: array [Kind] of Token;
   tail: array [Kind] of Token;
@@ -101,6 +141,11 @@ var
   engine_valid: array [Kind] of boolean;
   engine_token: array [Kind] of Token;
   engine_walk: array [Kind] of boolean;
+
+  -- return ports to the ingress
+  release_q: array [0..RELEASE_DELAY-1] of boolean;
+  local_return_valid: array [Kind] of boolean;
+  local_return_index: array [Kind] of Local;
 
   -- ghost: allocation order per channel, and tokens owned by a queue or engine
   order_count: array [Kind] of 0..TOKENS;
@@ -122,10 +167,10 @@ begin
   return exists i: 0..TAGS-1 do i < free_count & free_list[i] = t end;
 end;
 
-function TokenKind(x: Token): Kind;
+function DestState(d: Dest): Health;
 begin
-  if x < TAGS then return kind[x]; end;
-  return local_kind;
+  if d = 0 then return health; end;
+  return HEALTHY;
 end;
 
 function WalkAbortBit(t: Tag): boolean;
@@ -152,32 +197,142 @@ begin
   return exists t: Tag do Candidate(t) end;
 end;
 
+-- walks run for destination 0 only
 function WalkKeep(t: Tag): boolean;
 begin
-  if walk_kind = RELEASE_WALK then return link[t] = QUARANTINED; end;
-  return Live(t);
+  if walk_kind = RELEASE_WALK then
+    if link[t] != QUARANTINED then return false; end;
+  elsif !Live(t) then
+    return false;
+  end;
+  return dest[t] = 0;
 end;
 
-function CanDrain(): boolean;
+function RemoteIdle(): boolean;
 begin
-  return health = FAILED & walk_phase = WALK_FREE & !walk_done
-         & forall t: Tag do !remote_valid[t] end;
+  for t: Tag do
+    if remote_valid[t] then
+      if dest[t] = 0 then return false; end;
+    end;
+  end;
+  return true;
 end;
 
-function CanArrive(a: Arrival): boolean;
+function CanDrainStart(): boolean;
 begin
-  if a = NO_ARRIVAL then return true; end;
-  if health != HEALTHY then return !local_busy; end;
-  return free_count > 0;
+  return health = FAILED & walk_phase = WALK_FREE & !walk_done;
+end;
+
+function CanDrainAnswer(): boolean;
+begin
+  return health = DRAINING & walk_phase = WALK_FREE & !walk_done & RemoteIdle();
+end;
+
+function LocalAvailable(): boolean;
+begin
+  return exists l: Local do local_free[l] end;
+end;
+
+-- allocation stage, from the registers at the start of the cycle
+function AllocationDecision(): Decision;
+var
+  state: Health;
+begin
+  if s4_fresh & FIX_FRESH_SELECT then
+    state := answer_alloc_next;
+  else
+    state := answer_alloc;
+  end;
+  if state != HEALTHY then
+    if LocalAvailable() then return LOCAL_DEST_FAILED; end;
+    return WAIT;
+  end;
+  if free_count > 0 then
+    if s4_kind = WRITE | rsv_count > 0 then return LINK_TAG; end;
+    return WAIT;
+  end;
+  if forall t: Tag do link[t] = QUARANTINED end then
+    if LocalAvailable() then return LOCAL_TAGS_QUARANTINED; end;
+  end;
+  return WAIT;
+end;
+
+function S4Takes(): boolean;
+begin
+  if !s4_valid then return true; end;
+  return AllocationDecision() != WAIT;
+end;
+
+function HeadFailed(): boolean;
+begin
+  if tx_head_fresh & FIX_HEAD_FRESH then return answer_tx_next = FAILED; end;
+  return answer_tx = FAILED;
+end;
+
+function EngineActive(k: Kind): boolean;
+begin
+  if !engine_valid[k] then return false; end;
+  return !engine_walk[k] | done[engine_token[k]];
+end;
+
+function ReservedSlots(): 0..TAGS;
+var
+  count: 0..TAGS;
+begin
+  count := 0;
+  for t: Tag do
+    if busy[t] then
+      if kind[t] = READ then count := count + 1; end;
+    end;
+  end;
+  return count;
+end;
+
+function ReturnsQuiet(): boolean;
+begin
+  return (forall i: 0..RELEASE_DELAY-1 do !release_q[i] end)
+         & (forall k: Kind do !local_return_valid[k] end);
 end;
 
 startstate
 begin
+  -- The destination fields are data flops without reset. They stay undefined
+  -- while their stage is empty, except where a flag makes a lookup read them,
+  -- and then they power up as destination 1.
+  s4_valid := false;
+  undefine s4_kind;
+  s4_fresh := false;
+  if FIX_FRESH_SELECT then undefine s4_dest; else s4_dest := 1; end;
+  for l: Local do
+    local_free[l] := true;
+    local_busy[l] := false;
+    undefine local_kind[l];
+  end;
+  rsv_count := SLOTS;
+  answer_alloc_next := HEALTHY;
+  answer_alloc := HEALTHY;
+  answer_tx_next := HEALTHY;
+  answer_tx := HEALTHY;
+  pre_valid := false;
+  undefine pre_tag;
+  tx_head_valid := false;
+  undefine tx_head_tag;
+  tx_head_fresh := false;
+  if FIX_HEAD_FRESH then
+    undefine pre_dest;
+    undefine tx_head_dest;
+  else
+    pre_dest := 1;
+    tx_head_dest := 1;
+  end;
+  for i: 0..RELEASE_DELAY-1 do release_q[i] := false; end;
+
   for t: Tag do
     link[t] := FREE;
     busy[t] := false;
     gen[t] := 0;
     undefine kind[t];
+    undefine dest[t];
     free_list[t] := t;
     release_pending[t] := false;
     remote_valid[t] := false;
@@ -214,9 +369,9 @@ begin
     undefine aborted[x];
     taken[x] := false;
   end;
-  local_busy := false;
-  undefine local_kind;
   for k: Kind do
+    local_return_valid[k] := false;
+    undefine local_return_index[k];
     lane_valid[k] := false;
     undefine lane_tag[k];
     undefine lane_kind[k];
@@ -237,20 +392,42 @@ begin
   end;
 end;
 
-ruleset arrive: Arrival; response: Response; event: Event;
+ruleset arrive: Arrival; arrive_dest: Dest; response: Response; event: Event;
         credit: boolean; ready: boolean; lanes_go: boolean do
 rule "cycle"
-  CanArrive(arrive)
-  & (WRITES | arrive != ARRIVE_WRITE)
+  (WRITES | arrive != ARRIVE_WRITE)
+  & (arrive != NO_ARRIVAL | arrive_dest = 0) & arrive_dest < DESTS
   & (response = TAGS | remote_valid[response])
-  & (event >= TAGS | Live(event) & !due[event] & !(write_valid & write_tag = event))
+  & (!ready | EngineActive(READ) | EngineActive(WRITE))
+  & (!credit | tx_head_valid & link[tx_head_tag] = PENDING & !HeadFailed())
+  & (event >= TAGS | TIMEOUTS & Live(event) & !due[event] & !(write_valid & write_tag = event))
   & (event != TAGS+1 | health = HEALTHY)
-  & (event != TAGS+2 | CanDrain())
-  & (!credit | tx_count > 0 & link[tx_queue[0]] = PENDING)
-  & (!ready | engine_valid[READ] | engine_valid[WRITE])
+  & (event != TAGS+2 | DRAINS & CanDrainStart())
+  & (event != TAGS+3 | CanDrainAnswer())
   & (!lanes_go | AnyCandidate())
+  & (arrive = NO_ARRIVAL | S4Takes())
 ==>
 var
+  -- health changes and lookups
+  health_next: Health;
+  seen: Health;
+  lookup_alloc_next: Health;
+  lookup_alloc: Health;
+  lookup_tx_next: Health;
+  lookup_tx: Health;
+
+  -- ingress
+  decision: Decision;
+  s4_leaves: boolean;
+  s4_loads: boolean;
+  head_leaves: boolean;
+  head_loads: boolean;
+  pre_loads: boolean;
+  local_index: Local;
+  picked: boolean;
+  read_released: boolean;
+  link_read: boolean;
+
   -- events seen by atl_ort this cycle
   allocate: boolean;
   alloc_tag: Tag;
@@ -282,7 +459,6 @@ var
   sweeping: boolean;
   sweep_run: boolean;
   entry_due: boolean;
-  drained: boolean;
   h: Tag;
 
   -- engines and lists
@@ -304,6 +480,28 @@ var
   released: boolean;
   wrote_free: boolean;
 begin
+  -- destination 0 after this cycle's changes, forwarded into every lookup
+  health_next := health;
+  if walk_done then
+    if walk_done_kind = RELEASE_WALK then health_next := HEALTHY; end;
+  end;
+  if event = TAGS+1 then
+    health_next := FAILED;
+  elsif event = TAGS+2 then
+    health_next := DRAINING;
+  end;
+  seen := FIX_LOOKUP_FORWARD ? health_next : health;
+
+  -- lookups from the destination fields as they are in this cycle
+  if arrive = NO_ARRIVAL then undefine lookup_alloc_next;
+  elsif arrive_dest = 0 then lookup_alloc_next := seen; else lookup_alloc_next := HEALTHY; end;
+  if isundefined(s4_dest) then undefine lookup_alloc;
+  elsif s4_dest = 0 then lookup_alloc := seen; else lookup_alloc := HEALTHY; end;
+  if isundefined(pre_dest) then undefine lookup_tx_next;
+  elsif pre_dest = 0 then lookup_tx_next := seen; else lookup_tx_next := HEALTHY; end;
+  if isundefined(tx_head_dest) then undefine lookup_tx;
+  elsif tx_head_dest = 0 then lookup_tx := seen; else lookup_tx := HEALTHY; end;
+
   -- release queue into the free list, one write port
   wrote_free := false;
   for t: Tag do
@@ -330,6 +528,7 @@ begin
   end;
 
   -- engines: a walked token is returned only if its registered done is set
+  read_released := false;
   for kk: Kind do
     active[kk] := engine_valid[kk] & (!engine_walk[kk] | done[engine_token[kk]]);
     accept[kk] := active[kk] & ready;
@@ -343,32 +542,62 @@ begin
       assert done[x] "returned token is not done";
       assert head_valid[kk] & head[kk] = x "engine returned a token that is not the head";
       assert order_count[kk] > 0 & order[kk][0] = x "same-ID return out of order";
-      if x < TAGS then return_done[x] := true; end;
+      if x < TAGS then
+        return_done[x] := true;
+        if kk = READ then read_released := true; end;
+      end;
     end;
   end;
 
-  -- allocation and local completion
+  -- allocation and local completion, judged against the destination now
   allocate := false;
   local_append := false;
-  if arrive != NO_ARRIVAL then
-    alloc_kind := (arrive = ARRIVE_READ) ? READ : WRITE;
-    if health = HEALTHY then
+  s4_leaves := false;
+  if s4_valid then
+    decision := AllocationDecision();
+    alloc_kind := s4_kind;
+    if decision = LINK_TAG then
+      assert DestState(s4_dest) = HEALTHY
+             "request judged against a wrong destination state (tag while failed or draining)";
       allocate := true;
       alloc_tag := free_list[0];
       assert Idle(alloc_tag) & !release_pending[alloc_tag] "allocated tag is in use";
-    else
+    elsif decision = LOCAL_DEST_FAILED then
+      assert DestState(s4_dest) != HEALTHY
+             "request judged against a wrong destination state (DEST_FAILED while healthy)";
+      local_append := true;
+    elsif decision = LOCAL_TAGS_QUARANTINED then
+      assert DestState(s4_dest) = HEALTHY
+             "request judged against a wrong destination state (TAGS_QUARANTINED while failed or draining)";
       local_append := true;
     end;
+    s4_leaves := decision != WAIT;
   end;
 
-  -- TX head
-  if tx_count > 0 then
-    h := tx_queue[0];
+  -- lowest free local token
+  if local_append then
+    picked := false;
+    for l: Local do
+      if !picked & local_free[l] then
+        local_index := l;
+        picked := true;
+      end;
+    end;
+    assert !local_busy[local_index] "local token handed out while the reorder buffer holds it";
+  end;
+
+  -- TX head, judged against the destination now
+  if tx_head_valid then
+    h := tx_head_tag;
     if link[h] = ABORTED_UNSENT then
       discard[h] := true;
-    elsif link[h] = PENDING & health = FAILED then
+    elsif link[h] = PENDING & HeadFailed() then
       discard[h] := true;
     elsif link[h] = PENDING & credit then
+      assert DestState(dest[h]) != FAILED
+             "request judged against a wrong destination state (sent while FAILED)";
+      assert DestState(dest[h]) != DRAINING
+             "request judged against a wrong destination state (sent while DRAINING)";
       grant[h] := true;
     end;
   end;
@@ -489,8 +718,6 @@ begin
   if write_valid then timer_due[write_tag] := false; end;
 
   -- walk slot, and the done pulse to the health manager a cycle later
-  drained := false;
-  if walk_done then drained := walk_done_kind = RELEASE_WALK; end;
   walk_done := walk_finished;
   if walk_finished then walk_done_kind := walk_kind; else undefine walk_done_kind; end;
   if walk_phase = WALK_WAIT then
@@ -530,7 +757,7 @@ begin
     if claim[t] | late[t] | drain_release[t] then
       new_link := FREE;
     elsif lane_abort[t] & Live(t) then
-      assert (abort_kind[t] = LANE_TIMEOUT) ? due[t] : health = FAILED
+      assert (abort_kind[t] = LANE_TIMEOUT) ? due[t] : DestState(dest[t]) = FAILED
              "abort of a request that was never due";
       if grant[t] | link[t] = OUTSTANDING then
         new_link := QUARANTINED;
@@ -555,6 +782,7 @@ begin
       assert !release_pending[t] & !InFreeList(t) "tag released twice";
       release_pending[t] := true;
       undefine kind[t];
+      undefine dest[t];
     end;
     link[t] := new_link;
     busy[t] := new_busy;
@@ -580,15 +808,36 @@ begin
     end;
   end;
 
-  -- request queue
-  if tx_count > 0 then
-    if grant[tx_queue[0]] | discard[tx_queue[0]] then
-      for i: 0..TAGS-2 do
-        if i + 1 < tx_count then tx_queue[i] := tx_queue[i+1]; end;
-      end;
-      undefine tx_queue[tx_count-1];
-      tx_count := tx_count - 1;
+  -- head, pre-head and request queue
+  head_leaves := false;
+  if tx_head_valid then
+    head_leaves := grant[tx_head_tag] | discard[tx_head_tag];
+  end;
+  head_loads := pre_valid & (!tx_head_valid | head_leaves);
+  pre_loads := tx_count > 0 & (!pre_valid | head_loads);
+  if head_loads then
+    tx_head_valid := true;
+    tx_head_tag := pre_tag;
+    tx_head_dest := pre_dest;
+  elsif head_leaves then
+    tx_head_valid := false;
+    undefine tx_head_tag;
+    if FIX_HEAD_FRESH then undefine tx_head_dest; end;
+  end;
+  tx_head_fresh := head_loads;
+  if pre_loads then
+    pre_valid := true;
+    pre_tag := tx_queue[0];
+    pre_dest := dest[tx_queue[0]];
+    for i: 0..TAGS-2 do
+      if i + 1 < tx_count then tx_queue[i] := tx_queue[i+1]; end;
     end;
+    undefine tx_queue[tx_count-1];
+    tx_count := tx_count - 1;
+  elsif head_loads then
+    pre_valid := false;
+    undefine pre_tag;
+    if FIX_HEAD_FRESH then undefine pre_dest; end;
   end;
 
   -- done writes: matcher data stage, abort lanes, local completion
@@ -599,7 +848,7 @@ begin
       write_done[t] := true;
     end;
   end;
-  if local_append then write_done[TAGS] := true; end;
+  if local_append then write_done[TAGS + local_index] := true; end;
   for y: Token do
     if write_done[y] then
       assert !done[y] "token completed twice";
@@ -633,6 +882,7 @@ begin
     busy[alloc_tag] := true;
     gen[alloc_tag] := (gen[alloc_tag] + 1) % GENS;
     kind[alloc_tag] := alloc_kind;
+    dest[alloc_tag] := s4_dest;
     due[alloc_tag] := false;
     tx_queue[tx_count] := alloc_tag;
     tx_count := tx_count + 1;
@@ -640,10 +890,10 @@ begin
     append_token[alloc_kind] := alloc_tag;
   end;
   if local_append then
-    local_busy := true;
-    local_kind := alloc_kind;
+    local_busy[local_index] := true;
+    local_kind[local_index] := alloc_kind;
     append_valid[alloc_kind] := true;
-    append_token[alloc_kind] := TAGS;
+    append_token[alloc_kind] := TAGS + local_index;
   end;
 
   -- lists, walk and ready queues
@@ -785,30 +1035,93 @@ begin
       aborted[y] := abort_done[y];
     end;
   end;
+
+  -- credits in the ingress, from the return flops as they are in this cycle
+  if local_append then local_free[local_index] := false; end;
   for kk: Kind do
+    if local_return_valid[kk] & (FIX_RETURN_AND_ALLOC | !local_append) then
+      assert !local_free[local_return_index[kk]] "local token returned twice";
+      local_free[local_return_index[kk]] := true;
+    end;
+  end;
+  link_read := allocate & alloc_kind = READ;
+  if link_read then rsv_count := rsv_count - 1; end;
+  if release_q[RELEASE_DELAY-1] & (FIX_RETURN_AND_ALLOC | !link_read) then
+    rsv_count := rsv_count + 1;
+  end;
+
+  -- return ports, sent from flops
+  for i: 0..RELEASE_DELAY-1 do
+    if i = RELEASE_DELAY-1 then
+      release_q[0] := read_released;
+    else
+      release_q[RELEASE_DELAY-1-i] := release_q[RELEASE_DELAY-2-i];
+    end;
+  end;
+  for kk: Kind do
+    local_return_valid[kk] := false;
+    undefine local_return_index[kk];
     if accept[kk] then
       x := ret_token[kk];
       done[x] := false;
       undefine aborted[x];
       taken[x] := false;
-      if x = TAGS then
-        local_busy := false;
-        undefine local_kind;
+      if x >= TAGS then
+        local_busy[x - TAGS] := false;
+        undefine local_kind[x - TAGS];
+        local_return_valid[kk] := true;
+        local_return_index[kk] := x - TAGS;
       end;
     end;
   end;
 
+  -- S3 is not a register here. Its request is the arrival input of the
+  -- cycle in which S4 takes it, and it drives the lookup of that cycle.
+  s4_loads := arrive != NO_ARRIVAL;
+  if s4_loads then
+    s4_valid := true;
+    s4_kind := (arrive = ARRIVE_READ) ? READ : WRITE;
+    s4_dest := arrive_dest;
+  elsif s4_leaves then
+    s4_valid := false;
+    undefine s4_kind;
+    if FIX_FRESH_SELECT then undefine s4_dest; end;
+  end;
+  s4_fresh := s4_loads;
+
+  -- Each answer register loads the state after this cycle's changes. An
+  -- answer that the allocation stage or the head cannot use next cycle is
+  -- left undefined.
+  if s4_valid & (s4_fresh & FIX_FRESH_SELECT) then
+    answer_alloc_next := lookup_alloc_next;
+  else
+    undefine answer_alloc_next;
+  end;
+  if s4_valid & (!s4_fresh | !FIX_FRESH_SELECT) then
+    answer_alloc := lookup_alloc;
+  else
+    undefine answer_alloc;
+  end;
+  if tx_head_valid & (tx_head_fresh & FIX_HEAD_FRESH) then
+    answer_tx_next := lookup_tx_next;
+  else
+    undefine answer_tx_next;
+  end;
+  if tx_head_valid & (!tx_head_fresh | !FIX_HEAD_FRESH) then
+    answer_tx := lookup_tx;
+  else
+    undefine answer_tx;
+  end;
+
   -- time and health events
-  if drained then health := HEALTHY; end;
+  health := health_next;
   if event < TAGS then
     timer_due[event] := true;
     due[event] := true;
   elsif event = TAGS+1 then
-    health := FAILED;
     walk_phase := WALK_WAIT;
     walk_kind := ABORT_WALK;
-  elsif event = TAGS+2 then
-    health := DRAINING;
+  elsif event = TAGS+3 then
     walk_phase := WALK_WAIT;
     walk_kind := RELEASE_WALK;
   end;
@@ -842,3 +1155,21 @@ invariant "engine holds the head of its list"
   forall k: Kind do
     engine_valid[k] -> (head_valid[k] & engine_token[k] = head[k])
   end;
+
+invariant "a response at the remote node belongs to its tag's current request"
+  forall t: Tag do
+    remote_valid[t] -> (link[t] = OUTSTANDING | link[t] = QUARANTINED)
+  end;
+
+invariant "ingress offers a local token that the reorder buffer still holds"
+  forall l: Local do
+    local_free[l] -> !local_busy[l]
+  end;
+
+invariant "ingress read slot count exceeds the free slots"
+  rsv_count <= SLOTS - ReservedSlots();
+
+invariant "ingress credits leaked"
+  ((forall t: Tag do !busy[t] end) & (forall l: Local do !local_busy[l] end)
+   & ReturnsQuiet())
+  -> (rsv_count = SLOTS & forall l: Local do local_free[l] end);

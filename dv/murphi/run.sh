@@ -6,6 +6,7 @@ set -u
 here=$(cd "$(dirname "$0")" && pwd)
 build=${MODEL_BUILD:-build/model}
 limit=${MODEL_LIMIT:-300}
+threads=${MODEL_THREADS:-0}
 cc=${CC:-cc}
 failures=0
 
@@ -23,9 +24,13 @@ run() {
 
   cp "$here/$model.m" "$source" || { failures=$((failures + 1)); return; }
   bound=0
+  run_threads=$threads
   for setting in "$@"; do
     if [ "${setting%%=*}" = bound ]; then
+      # Several threads do not search breadth first, so a bounded run would
+      # skip states that they first reach on a longer path.
       bound=${setting#*=}
+      run_threads=1
       continue
     fi
     constant=${setting%%=*}
@@ -38,7 +43,8 @@ run() {
     sed -i "s/^  $constant: .*;/  $constant: $value;/" "$source"
   done
 
-  if ! rumur --quiet --deadlock-detection stuck --bound "$bound" --output "$build/$name.c" "$source" ||
+  if ! rumur --quiet --threads "$run_threads" --deadlock-detection stuck --bound "$bound" \
+         --output "$build/$name.c" "$source" ||
      ! "$cc" -O2 -mcx16 -o "$build/$name" "$build/$name.c" -lpthread; then
     echo "FAIL $name: could not build the verifier"
     failures=$((failures + 1))
@@ -76,7 +82,11 @@ run messages atl_messages pass
 run messages_two_ids atl_messages pass IDS=2 REQS=3
 run messages_sessions atl_messages pass REQS=3 RESETS=2 DUPS=0 DROPS=0 DRAINS=1
 run pipeline atl_pipeline pass
-run pipeline_writes atl_pipeline pass WRITES=true bound=22
+run pipeline_dests atl_pipeline pass DESTS=2 TIMEOUTS=false
+run pipeline_credits atl_pipeline pass LOCALS=2 RELEASE_DELAY=2 DESTS=2 TIMEOUTS=false DRAINS=false
+run pipeline_writes atl_pipeline pass WRITES=true bound=15
+run pipeline_credits_writes atl_pipeline pass LOCALS=2 RELEASE_DELAY=2 TIMEOUTS=false DRAINS=false \
+  WRITES=true bound=14
 
 # each rule as first planned must be caught
 run messages_tx_discard atl_messages "an open tag token has an owner" FIX_TX_ABORT=false
@@ -92,6 +102,13 @@ run pipeline_append_pop atl_pipeline "list head follows allocation order" FIX_AP
 run pipeline_walk_owns_head atl_pipeline "walked token already owned" FIX_WALK_OWNS_HEAD=false
 run pipeline_write_forward atl_pipeline "abort of a request that was never due" FIX_WRITE_FORWARD=false
 run pipeline_write_merge atl_pipeline "abort of a request that was never due" FIX_WRITE_MERGE=false
+run pipeline_lookup_forward atl_pipeline "judged against a wrong destination state" \
+  FIX_LOOKUP_FORWARD=false
+run pipeline_fresh_select atl_pipeline "judged against a wrong destination state" \
+  DESTS=2 TIMEOUTS=false FIX_FRESH_SELECT=false
+run pipeline_head_fresh atl_pipeline "sent while FAILED" \
+  DESTS=2 TIMEOUTS=false FIX_HEAD_FRESH=false
+run pipeline_return_and_alloc atl_pipeline "ingress credits leaked" FIX_RETURN_AND_ALLOC=false
 
 if [ "$failures" -ne 0 ]; then
   echo "$failures model run(s) failed"
