@@ -142,6 +142,26 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - high
      - Head-while-done is skipped when the walk moved the head.
      - ``test_atl_rob.test_p5_done_behind_head_read``, ``test_atl_rob.test_p5_done_behind_head_write``
+   * - P6
+     - A read enters allocation in the cycle its destination fails. Without the change forwarded into the lookup answer, the answer still reads HEALTHY in the first FAILED cycle and the read gets a tag.
+     - high
+     - Each answer flop loads the destination's state after the cycle's own changes (A1).
+     - ``make model`` (``pipeline_lookup_forward``), ``test_fail_sweep.test_fail_sweep_read``, ``test_atl_health.test_lookup_every_change``
+   * - P7
+     - Allocation judges a request in its first cycle by its own lookup port, which still answers for the destination of the request before it, so a read to a failed destination gets a tag.
+     - high
+     - In its first cycle the allocation stage takes the answer to the destination that stage 3 showed.
+     - ``make model`` (``pipeline_fresh_select``), ``test_ingress.health_change_in_every_pipeline_cycle``
+   * - P8
+     - The same at the head: a read that reaches the head in the cycle its destination fails is judged by the answer for the previous head and is sent while FAILED.
+     - high
+     - In its first cycle at the head a request takes the answer to the destination it showed from the pre-head.
+     - ``make model`` (``pipeline_head_fresh``), ``test_ingress.head_held_for_credit_while_destination_fails``, ``test_fail_sweep.test_fail_sweep_read``
+   * - P9
+     - A read slot comes back in the cycle another read allocates, and the allocation's update of the count wins, so the returned slot is lost for good.
+     - medium
+     - The count takes the allocation and the return in one update.
+     - ``make model`` (``pipeline_return_and_alloc``), ``test_ingress.credits_at_zero_with_same_cycle_return``, ``test_credits.test_random_mix_wraps_credits``
    * - L1
      - Response headers arrive every cycle, even stale ones, so the context RAM port is never idle. A queued error log record whose tag is already in the free list never reads its context, and allocation stops for good.
      - high
