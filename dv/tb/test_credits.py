@@ -10,10 +10,10 @@ from cocotb.triggers import FallingEdge, RisingEdge, Timer
 from atl_backpressure import Backpressure
 from atl_bridge_env import BridgeEnv
 from atl_defs import BURST_FIXED, NUM_LOCAL_TOKENS, MsgType
-from atl_env import SRC_NODE, WINDOW_SHIFT, window_dest
-from atl_model import Config
+from atl_env import WINDOW_SHIFT, window_dest
 from atl_port_monitor import PortMonitor, level
 from atl_remote_node import Behavior
+from test_reset_ports import restart_models
 
 SEED = int(os.environ.get("ATL_SEED", "1"))
 
@@ -608,16 +608,7 @@ async def drive_reset(env, credits, length):
         await RisingEdge(dut.clk)
         await Timer(100, "ps")
     await FallingEdge(dut.clk)
-    model = env.model
-    model.reset(env.cycle)
-    model.reset_counters()
-    model.cfg = Config(aperture_base=0, window_shift=WINDOW_SHIFT, src_node=SRC_NODE)
-    env.axi.reset_state()
-    env.link.reset_state()
-    env.far.reset()
-    if env.master is not None:
-        env.master.reset()
-    env.power.reset()
+    restart_models(env)
     credits.clear()
     dut.rst_n.value = 1
     env.in_reset = False
