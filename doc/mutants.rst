@@ -9,20 +9,24 @@ in ``dv/mutants/mutants.tsv`` is the record. It holds every mutant with its
 file, line, unit, kind (control or data), old and new text and its test.
 ``dv/mutants/draw.py`` drew the 30 rows once with ``shuf`` from a fixed seed,
 half of them in control logic and at least two in each unit, and it can only
-add rows to the table later.
+add rows to the table later. A second table, ``dv/mutants/placed.tsv``, holds
+faults that we placed by hand on the allocation and fast-fail logic (see
+`Faults placed by hand`_).
 
 Running them
 ------------
 
-``make mutants`` first runs every test of the table on an unmodified copy.
-The rows of a test that fails there are reported as not run, and the run
-fails, because no kill against that test would mean anything. Each other row
-is then copied, patched and run, up to ``MUTANT_JOBS`` (4) at a time, and the
-slowest tests start first. The results go to ``build/mutants/results.tsv``,
-and the run ends with two summary lines, for example::
+``make mutants`` runs both tables in one pass (``MUTANT_TABLES`` names them).
+It first runs every test of the tables on an unmodified copy. The rows of a
+test that fails there are reported as not run, and the run fails, because no
+kill against that test would mean anything. Each other row is then copied,
+patched and run, up to ``MUTANT_JOBS`` (4) at a time, and the slowest tests
+start first. The results go to ``build/mutants/results.tsv``, and the run
+ends with one summary line per table and one line over both, for example::
 
-    28 killed, 1 equivalent, 1 survived (1 waived), 0 no-build, 0 timeout, 0 gone, 0 not run
-    30 passed, 0 failed
+    mutants.tsv: 28 killed, 1 equivalent, 1 survived (1 waived), 0 no-build, 0 timeout, 0 gone, 0 not run
+    placed.tsv: 14 killed, 0 equivalent, 0 survived (0 waived), 0 no-build, 0 timeout, 0 gone, 0 not run
+    44 passed, 0 failed
 
 A mutant is killed when its test fails, including by an assertion or by the
 cycle watchdog of the testbench. A build error is never a kill, and neither is
@@ -46,7 +50,8 @@ A proof is an eqy configuration ``dv/mutants/equiv/<id>.eqy``, with ``@GOLD@``
 and ``@GATE@`` standing for the unmodified copy and the patched one. ``make
 mutants`` runs it for every survivor that has one, and a row whose proof passes
 is counted as equivalent. At most two survivors may be waived in
-``dv/mutants/waivers.tsv``, each with its reason.
+``dv/mutants/waivers.tsv``, each with its reason, and the limit holds for both
+tables together. A mutant id must be unique over both tables.
 
 The first runs left these survivors, and this is how each was closed:
 
@@ -289,3 +294,128 @@ The regs rows first named ``test_top``, which runs the whole requester build
 for tens of minutes. They now name ``test_regs``, the register test of the
 bridge build, which reads the interrupt status, the counters and the health
 state back through APB.
+
+Faults placed by hand
+---------------------
+
+Release 1.0 changed how ingress judges and allocates a request. The health
+manager answers its four lookups from flops, loaded through one next-state
+function with the changes of the cycle forwarded. Stage 4 and the TX head
+each choose between two answers (``s4_fresh``, ``h_fresh``), and ingress keeps
+its own count of free read slots and its own bitmap of free local tokens,
+which the reorder buffer refills from flops. A random draw lands on little of
+this logic, so we placed 14 faults on it by hand in ``dv/mutants/placed.tsv``
+(rows h01 to h14). Each is the kind of slip this logic invites: a forwarding
+path dropped or pointed at the wrong destination, the wrong answer taken, a
+count off by one, or a return lost or repeated.
+
+The rows are not drawn, so ``draw.py`` never writes this table, and rows are
+added to it by hand. Every other rule holds as for the drawn table. Each row
+is applied to a copy only, leaves the table only if it no longer builds or
+its line is gone, and names the unit test that should catch it. No row needs
+a top-level test, because the health manager, ingress and reorder buffer
+testbenches check these interfaces cycle by cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Line
+     - Kind
+     - Fault
+     - Killed by
+   * - h01
+     - ``atl_health.sv`` 395
+     - control
+     - A drain's end (release or timeout) is not forwarded to the lookups
+     - ``test_lookup_every_change``
+   * - h02
+     - ``atl_health.sv`` 395
+     - data
+     - A drain's end is forwarded to the destination on the command port
+     - ``test_lookup_drain_end_beside_command``
+   * - h03
+     - ``atl_health.sv`` 397
+     - control
+     - A strike on port 0 is not forwarded
+     - ``test_random_against_model``
+   * - h04
+     - ``atl_ingress_pipe.sv`` 468
+     - data
+     - Stage 4 takes its own answer in its first cycle too
+     - ``reads_many_ids_one_per_cycle``, ``local_completions``
+   * - h05
+     - ``atl_ingress_pipe.sv`` 476
+     - control
+     - Stage 4 keeps stage 3's answer while stage 3 holds a request
+     - ``low_power_and_session_hold_traffic``, ``health_change_in_every_pipeline_cycle``
+   * - h06
+     - ``atl_ingress_pipe.sv`` 246
+     - control
+     - A DRAINING destination does not fail fast
+     - ``local_completions``
+   * - h07
+     - ``atl_ingress_tx.sv`` 179
+     - data
+     - The head takes its own answer in its first cycle too
+     - ``reads_many_ids_one_per_cycle``, ``head_abort_and_discard``
+   * - h08
+     - ``atl_ingress_tx.sv`` 226
+     - control
+     - The head keeps the pre-head's answer while the pre-head is full
+     - ``head_held_for_credit_while_destination_fails``
+   * - h09
+     - ``atl_ingress_pipe.sv`` 494
+     - control
+     - A read is allocated with one slot fewer than it needs
+     - ``local_completions``
+   * - h10
+     - ``atl_ingress_pipe.sv`` 551
+     - data
+     - A slot return is lost when a read reserves in the same cycle
+     - ``reads_many_ids_one_per_cycle``
+   * - h11
+     - ``atl_ingress_pipe.sv`` 582
+     - data
+     - A token return is lost when a local token is taken in the same cycle
+     - ``credits_at_zero_with_same_cycle_return``
+   * - h12
+     - ``atl_ingress_pipe.sv`` 571
+     - control
+     - Tokens returned on the write lane are never set free
+     - ``random_traffic_with_backpressure`` (watchdog)
+   * - h13
+     - ``atl_rob.sv`` 808
+     - control
+     - A slot is returned one cycle early, before it has passed the free list
+     - ``test_order_one_id``
+   * - h14
+     - ``atl_rob.sv`` 776
+     - control
+     - A read-lane token return stays asserted and repeats the token
+     - ``test_order_one_id``
+
+The first test named is the one that stopped the run. In h04, h05 and h07 it
+failed on an unknown value, because the wrong answer belongs to a stage
+register that no request had loaded yet. We ran the whole ingress test file on
+those copies too, and the second test named fails on its own checks, as does
+the ingress checker (``a_no_link_tag_when_down`` or ``a_head_failed_state``).
+
+Mutant h02 survived the first run. The lookup tests had always ended a drain
+while the last command still named the drained destination, so the command
+port and the drain slot gave the same destination. The register block holds
+the last command's destination on that port, so in the block the fault gives
+a failed destination a HEALTHY answer for one cycle, and a request allocated
+then takes a tag instead of completing with DEST_FAILED. We added
+``test_lookup_drain_end_beside_command`` to the health manager's tests. It
+fails a second destination by command while the drain waits, ends the drain
+once by its answer and once by its timeout, and checks every lookup answer
+against the model. It kills h02.
+
+The rows were measured with ``make mutants MUTANT_JOBS=2 MUTANT_UNITS="health
+ingress rob"`` (``SIM`` and ``SEED`` at their defaults), which also ran the
+drawn rows of those three units. It ended with::
+
+    mutants.tsv: 10 killed, 0 equivalent, 1 survived (1 waived), 0 no-build, 0 timeout, 0 gone, 0 not run
+    placed.tsv: 14 killed, 0 equivalent, 0 survived (0 waived), 0 no-build, 0 timeout, 0 gone, 0 not run
+    25 passed, 0 failed

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Runs the mutants of dv/mutants/mutants.tsv, each on its own copy of the design."""
+"""Runs the mutants of one or more tables, each on its own copy of the design."""
 
 import argparse
 import os
@@ -38,6 +38,21 @@ def read_rows(path, columns):
         return []
     return [dict(zip(columns, line.split("\t"))) for line in path.read_text().split("\n")
             if line.strip() and not line.startswith("#") and not line.startswith(columns[0] + "\t")]
+
+
+def read_tables(paths):
+    """Rows of every table, each marked with its table's name; ids must be unique over all of them."""
+    rows = []
+    for path in paths:
+        if not path.is_file():
+            sys.exit(f"no mutant table {path}")
+        rows += [dict(row, table=path.name) for row in read_rows(path, COLUMNS)]
+    seen = set()
+    for row in rows:
+        if row["id"] in seen:
+            sys.exit(f"mutant id {row['id']} is in more than one row")
+        seen.add(row["id"])
+    return rows
 
 
 def read_waivers(table_ids):
@@ -180,7 +195,8 @@ def run_mutant(row, build_dir, make_args, timeout, waivers):
         shutil.rmtree(gold, ignore_errors=True)
         shutil.copytree(dest, gold)
 
-    result = {"id": row["id"], "unit": row["unit"], "kind": row["kind"], "test": row["test"], "seconds": 0}
+    result = {"id": row["id"], "table": row["table"], "unit": row["unit"], "kind": row["kind"],
+              "test": row["test"], "seconds": 0}
     note = apply(row, dest)
     if note is None:
         return dict(result, status="gone", note=f"line gone from {row['file']}")
@@ -200,6 +216,8 @@ def run_mutant(row, build_dir, make_args, timeout, waivers):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("ids", nargs="*", help="mutant ids; all rows when none is given")
+    parser.add_argument("--table", action="append", type=Path, default=[],
+                        help="mutant table, may be given more than once; dv/mutants/mutants.tsv when none is")
     parser.add_argument("--unit", action="append", default=[], help="only the rows of this unit")
     parser.add_argument("--build-dir", type=Path, default=ROOT / "build" / "mutants")
     parser.add_argument("-j", "--jobs", type=int, default=1, help="test runs at once")
@@ -208,7 +226,8 @@ def main():
     parser.add_argument("--dry-run", action="store_true", help="copy and patch each row, run nothing")
     args = parser.parse_args()
 
-    rows = read_rows(TABLE, COLUMNS)
+    rows = read_tables([path.resolve() for path in args.table] or [TABLE])
+    tables = list(dict.fromkeys(row["table"] for row in rows))
     table_ids = {row["id"] for row in rows}
     unknown = sorted(set(args.ids) - table_ids)
     if unknown:
@@ -248,8 +267,9 @@ def main():
         print(f"{test} {state} on the unmodified copy in {seconds:.0f} s", flush=True)
     for row in rows:
         if baselines[row["test"]][0] != 0:
-            results[row["id"]] = {"id": row["id"], "unit": row["unit"], "kind": row["kind"], "test": row["test"],
-                                  "status": "not-run", "seconds": 0, "note": "test fails on the unmodified copy"}
+            results[row["id"]] = {"id": row["id"], "table": row["table"], "unit": row["unit"], "kind": row["kind"],
+                                  "test": row["test"], "status": "not-run", "seconds": 0,
+                                  "note": "test fails on the unmodified copy"}
 
     # The mutants of the slowest tests start first
     runnable = sorted((row for row in rows if row["id"] not in results),
@@ -265,17 +285,22 @@ def main():
         for result in pool.map(one, runnable):
             results[result["id"]] = result
 
-    columns = ["id", "unit", "kind", "test", "status", "seconds", "note"]
-    ordered = sorted(results.values(), key=lambda result: int(result["id"][1:]))
+    columns = ["id", "table", "unit", "kind", "test", "status", "seconds", "note"]
+    ordered = sorted(results.values(), key=lambda result: (tables.index(result["table"]), result["id"][0],
+                                                           int(result["id"][1:])))
     (build_dir / "results.tsv").write_text("\n".join(["\t".join(columns)] + [
         "\t".join(str(result[column]) for column in columns) for result in ordered]) + "\n")
 
-    # Summary
+    # Summary, one line per table
+    for table in tables:
+        part = [result for result in ordered if result["table"] == table]
+        counts = {status: sum(1 for result in part if result["status"] == status) for status in STATUSES}
+        waived = [result["id"] for result in part if result["status"] == "survived" and result["id"] in waivers]
+        print(f"{table}: {counts['killed']} killed, {counts['equivalent']} equivalent, {counts['survived']} "
+              f"survived ({len(waived)} waived), {counts['no-build']} no-build, {counts['timeout']} timeout, "
+              f"{counts['gone']} gone, {counts['not-run']} not run")
     counts = {status: sum(1 for result in ordered if result["status"] == status) for status in STATUSES}
     waived = [result["id"] for result in ordered if result["status"] == "survived" and result["id"] in waivers]
-    print(f"{counts['killed']} killed, {counts['equivalent']} equivalent, {counts['survived']} survived "
-          f"({len(waived)} waived), {counts['no-build']} no-build, {counts['timeout']} timeout, "
-          f"{counts['gone']} gone, {counts['not-run']} not run")
     for result in ordered:
         name, status = result["id"], result["status"]
         if status in ("gone", "no-build"):

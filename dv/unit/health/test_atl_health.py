@@ -904,3 +904,43 @@ async def test_lookup_reset(dut):
     for other in (dest + 1, dest + 2, dest + 3):
         assert await bench.read(other) == (HEALTHY, 0, 0)
     assert bench.refused[-1] == 0
+
+
+@cocotb.test()
+async def test_lookup_drain_end_beside_command(dut):
+    """The end of a drain, answered or timed out, reaches the lookups of the drained destination
+    alone, while the command port still names another destination that software failed during
+    the drain."""
+    bench = Bench(dut, suspect_threshold=2, fail_threshold=4, timeout_ticks=6, seed=9)
+    await bench.start()
+    lockstep = Lockstep(bench, fresh=True)
+    quiet = 900
+
+    for drained, commanded, answered in ((600, 601, True), (610, 611, False)):
+        def pattern(cycle, drained=drained, commanded=commanded):
+            ports = [drained, commanded, commanded, drained]
+            return ports if cycle % 2 else ports[::-1]
+
+        await fail_and_walk_lockstep(lockstep, drained, quiet)
+        lockstep.drain_dest = drained
+        start = await around(lockstep, pattern, cmd=(START_DRAIN, drained))
+        await lockstep.cycle(pattern(bench.cycle), cmd=(FORCE_FAIL, commanded))
+        await lockstep.run(2, pattern)
+        assert bench.markers[-1][1:] == (drained, 0)
+        assert lockstep.model.state[commanded] == FAILED
+
+        if answered:
+            bench.drive(answer_valid=1, answer_src=drained, answer_num=0, answer_session=6)
+            await lockstep.run(4, pattern)
+            assert bench.walk_requests[-1][1:] == (drained, WALK_RELEASE)
+            bench.walk_done_queue.append((bench.cycle + 2, drained, WALK_RELEASE))
+            event = await wait_event(lockstep, "drain_done", pattern, 20)
+            check_forwarded(lockstep, pattern, drained, HEALTHY, event - 1, since=start)
+        else:
+            event = await wait_event(lockstep, "drain_timeout", pattern, 200)
+            check_forwarded(lockstep, pattern, drained, FAILED, event - 1, since=start)
+        assert int(dut.cmd_dest.value) == commanded
+        lockstep.drain_dest = None
+
+    await check_records(bench, [600, 601, 610, 611])
+    dut._log.info("%d answers checked, %d forwarded", lockstep.checked, len(lockstep.forwarded))
