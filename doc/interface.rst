@@ -157,7 +157,9 @@ Requests at AXI
 
 A request is supported when it is INCR, has 64 B beats (AxSIZE 6), 1 to 4 beats (AxLEN 0 to 3), a 64 B aligned address, and stays inside one 4 KB page. Anything else completes locally with UNSUPPORTED. A write with more beats than the block buffers (AWLEN up to 255) is still accepted: its W beats are taken and dropped, and B is returned after WLAST. Exclusive accesses are treated as normal accesses and answered OKAY, which AXI defines as an exclusive failure. The cache attributes are ignored and the protection bits travel in the message.
 
-Requests are taken in the order they arrive and allocated one at a time, in that order. A request to a remote node takes one of 512 link tags, and a read also reserves one of 512 read data slots for each of its beats. A request that completes locally (see `Ordering at AXI`_) takes one of 64 local tokens instead. A request that finds no free tag, not enough free slots or no free local token waits, and every request behind it waits too, whatever it needs. So 512 reads of 64 B can be outstanding at once, but only 128 reads of 256 B, because those hold all 512 slots. Writes reserve no slots.
+Reads are queued in the order of their AR handshakes. A write waits in a staging queue, in the order of its AW handshake, until its last W beat has been taken, so that a write never holds the requests behind it while its data comes in. One request per cycle moves from the two queues into allocation. When only one queue has a request ready, that request goes. When both have, the two take turns: the one whose queue did not go last goes, and after a reset a read goes first. Requests are then allocated one at a time, in the order in which they left the two queues. Reads therefore keep their AR order and writes their AW order, but the order between a read and a write is free. A read can be allocated after a write whose last W beat was taken after its AR, and a write after a later read, for example when either queue holds a backlog. Where a read and a write meet on one destination, which of them is judged first against a change of its state follows this order (see `When a request is judged`_).
+
+A request to a remote node takes one of 512 link tags, and a read also reserves one of 512 read data slots for each of its beats. A request that completes locally (see `Ordering at AXI`_) takes one of 64 local tokens instead. A request that finds no free tag, not enough free slots or no free local token waits, and every request behind it waits too, whatever it needs. So 512 reads of 64 B can be outstanding at once, but only 128 reads of 256 B, because those hold all 512 slots. Writes reserve no slots.
 
 Address decode
 ~~~~~~~~~~~~~~
