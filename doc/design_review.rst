@@ -257,3 +257,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - low
      - The map stage no longer looks up health. The interface specification judges a request in its allocation cycle only and gives the cycle counts at the ports.
      - ``test_fail_sweep.test_readmission_stream``, ``test_fail_sweep.test_fail_sweep_read``, ``test_fail_sweep.test_fail_sweep_write``
+   * - A8
+     - The interface specification said that requests are allocated in the order they arrive, while the ingress moves reads and staged writes into allocation by turns. A read can therefore be allocated after a write whose last W beat came later, and be judged against a later state of its destination. The storm test found it with a failure between a read whose AR was taken in cycle 6403 and writes whose last W beats were taken in cycles 6403 and 6404: the read got DEST_FAILED and the writes NOT_SENT.
+     - low
+     - The specification gives the merge. Reads keep their AR order and writes their AW order, the two queues take turns, and the order between a read and a write is free. AXI4 sets no order between the read and write channels, and the plan keeps a write out of the pipeline until its data is in, so no arrival order across the two can hold.
+     - ``test_storm.test_storm`` on both builds, which checks each channel's own order against every failure, drain start and re-admission

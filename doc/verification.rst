@@ -350,6 +350,54 @@ Destination changes on a request's way
    * - ``test_readmission_stream``
      - One read per cycle to a draining destination across its drain answer and release walk, at four phases of DEST_STATUS polling. Exactly one switch from DEST_FAILED to service on the link, no earlier than the answer, each read completed once, and DEST_STATUS agreeing with the switch to the cycle
 
+Random storms
+-------------
+
+``make test_storm`` runs ``dv/tb/test_storm.py`` on the requester build, and ``make test_storm_bridge`` runs the same module on the bridge build. Each target runs three storms (``test_storm`` with ``storm`` 1, 2 and 3), each from reset on a seed of its own. A storm is a long run of random traffic in which software fails, drains and re-admits destinations while the remote nodes hold responses, return them late or leave a marker unanswered. The model, the scoreboard and the quarantine watch of the sections above run throughout, and at the end a judge holds the fate of every request to the cycles seen at the ports.
+
+A storm drives the following:
+
+* 3,000 reads and writes of 1 to 4 beats on 48 IDs to 8 destinations, 1% of them to an invalid window and one in five on the address of a completed request. The offered rate changes every 200 to 1,200 cycles, between 5% and 100% of cycles, and R and B are held low in random stretches.
+* Every ID in a random class, with EPOCH_TICKS 105, 120, 140 and 160 at TIMEBASE_DIV 1, so T runs from 3,360 to 5,120 cycles. SUSPECT_THRESHOLD is 2, FAIL_THRESHOLD 15, DRAIN_TIMEOUT 4,000 and IDLE_CYCLES 0.
+* Remote nodes with latencies between 10 and 310 cycles, and stale, duplicate and malformed copies in up to 3% of responses. About 3% of requests are held (at most 4 per destination and 32 at once) and released well inside T, from 60 cycles before T to 300 after it, 10 to 600 cycles after their timeout has completed, or only by a drain. A copy is dropped unsent once its tag has gone out 8 more times, because the specification forbids one after 16.
+* One software action every 150 to 900 cycles, with APB driven cycle by cycle: FORCE_FAIL of an open destination (at most 3 out of service), START_DRAIN once its walk is done (at most 3 drains at once), CLEAR, a command that must be refused, or VC 0 or VC 1 TX credit withheld for 100 to 900 cycles. Traffic is aimed at the destination in a short burst around each FORCE_FAIL and each drain answer.
+* Drain markers answered after the held responses come back, answered with the responses still held, or never answered, in which case the drain times out and the answer that arrives afterwards must be dropped. Some answers are sent twice.
+* Inbound requests and drain markers from three far sources, which the requester build drops and counts. In the bridge build local memory answers some lines with SLVERR or DECERR, and now and then a fourth source sends a request whose local answer comes after the local timeout (LOCAL_EPOCH_TICKS 105).
+
+When the traffic ends, every held response is released, every failed destination is drained back into service and the block must fall quiet.
+
+The judge works from the rule and the cycle counts of the interface specification's section When a request is judged. FORCE_FAIL and START_DRAIN take effect one cycle after the PREADY of their access, and a re-admission falls between the drain answer and the first DEST_STATUS read that shows HEALTHY. A request is allocated no earlier than 6 cycles after it arrives (its AR handshake, or the later of its AW handshake and its last W beat), and no later than 6 cycles before its header or first beat shows on the TX lanes. Reads keep their AR order and writes their AW order, so the requests around each one in its own channel narrow these bounds further. The storm fails on any of these:
+
+* A request that completed with DEST_FAILED was sent, or its destination was in service in every cycle it can have been allocated.
+* A request with any other fate had its destination out of service in every such cycle, or was sent while its destination was out of service.
+* No single allocation cycle per request, in the order of its channel, fits every fate in that channel at once.
+* A START_DRAIN sends no marker, or a marker with the wrong source or session, or a request that must have been allocated before the drain started leaves after its marker.
+* DEST_STATUS leaves FAILED during an abort walk, shows HEALTHY before the drain answer or with strikes, or shows a drain timed out although its answer came, or more than two cycles before DRAIN_TIMEOUT ticks have passed.
+* At the end a request has not completed, a destination is still out of service, TAG_COUNT does not show every tag free, or a failure, drain, abort or local completion counter disagrees with the storm (in the bridge build also CNT_CPL_LOCAL_TIMEOUT and CNT_CPL_LATE_DROPPED).
+* No request at the edge of a state change was decided by the ports on the DEST_FAILED side, or none on the in-service side, which would mean the storm never tested the rule.
+
+The specification leaves the order between a read and a write free, so the judge does not hold the two channels to one order of allocation. It only prints how many groups of requests that arrived in one cycle fit no single order across both channels. At SEED 1 that is 4 to 8 per storm on the requester build and 1 or 2 on the bridge build.
+
+A few things are left to other tests. The judge does not check the turns that the two queues take, because the ports do not show when a staged write becomes ready. A request whose allocation bounds take in a change of its destination's state may end either way, and the run prints how many did. Timeouts are checked against their lower bound only, and ``make timeout_window`` covers the whole window. A storm has no reset, no low power, no change of the address map or of a class, and no failure by strikes, because the held responses are too few per destination to reach FAIL_THRESHOLD.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Option
+     - Default
+     - Effect
+   * - ``SEED``
+     - 1
+     - storm *n* runs on seed 1,000 x ``SEED`` + *n*
+   * - ``ATL_STORM_REQUESTS``
+     - 3,000
+     - requests per storm
+   * - ``ATL_STORM_DUMP``
+     - not set
+     - each storm writes its requests, state changes, drains, markers and APB commands to ``<value>.<storm>.json``
+
+On the simulator in ``tools/`` at SEED 1 the three storms take about a minute on the requester build and a minute and a quarter on the bridge build. Each prints one line with its requests, cycles, commands, drains, codes and edge decisions, such as ``storm 1 (seed 1001): 3000 requests in 12323 cycles, 6 FORCE_FAIL, 7 START_DRAIN (6 answered, 1 timed out), ...``.
+
 Read slots and local tokens
 ---------------------------
 
