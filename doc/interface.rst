@@ -456,7 +456,7 @@ Completer
 
 In the bridge build, inbound requests on VC 0 go to the AXI4 master. The master address is LOCAL_BASE plus the message address, the AXI ID is the low eight bits of the source node, the length is the message's, and the size is 64 B. One source's requests therefore reach local memory in the order they were sent, and each response goes back as one VC 1 message with the request's tag, gen, session, class and len. Up to 256 requests are in flight. When none can be taken, VC 0 credits are held back, which stalls only requests.
 
-A request that gets no local response within its local timeout is answered with status 3, which the requester reports as REMOTE_TIMEOUT. With a local epoch of E = LOCAL_EPOCH_TICKS x TIMEBASE_DIV cycles, which must be at least 16 cycles, the answer leaves between 32E and 33E + 256 cycles after the request arrived, because a sweep of the 256 slots takes 256 cycles. At E = 105 that is within 1.1 times 32E. Its late local response is dropped when it arrives. A drain marker is answered once every request from the marker's source that arrived before it has been answered, and the answer goes out behind those responses. An inbound VC 0 message of any other type is taken and dropped. The requester build drops inbound VC 0 messages and counts them.
+A request that gets no local response within its local timeout is answered with status 3, which the requester reports as REMOTE_TIMEOUT. With a local epoch of E = LOCAL_EPOCH_TICKS x TIMEBASE_DIV cycles, which must be at least 16 cycles, the answer leaves between 32E and 33E + 256 cycles after the request arrived, because a sweep of the 256 slots takes 256 cycles. At E = 105 that is within 1.1 times 32E. Its late local response is dropped when it arrives. The local timeout runs until the request's local response has been taken from local memory and queued to leave. While VC 1 holds too little credit, queued responses wait, and once the completer holds all the read data it can (16 chunks of four beats) or eight write answers, it stops taking answers of that kind from local memory. The requests behind them keep ageing, so they can time out and be answered with status 3. The bounds above then give the cycle in which the status 3 answer is queued, and it leaves once VC 1 holds credit for it. A drain marker is answered once every request from the marker's source that arrived before it has been answered, and the answer goes out behind those responses. An inbound VC 0 message of any other type is taken and dropped. The requester build drops inbound VC 0 messages and counts them.
 
 Low power
 ---------
