@@ -87,3 +87,7 @@ Weaknesses
      - The default simulator does not disable an assertion attempt that started in a cycle in which its disable condition was true, once that condition is false again at the end. Properties with ``|=>`` and ``$past`` must therefore keep such a start out in their antecedent, as ``a_rsv_next`` in the ingress checker does.
    * - Health lookups of an unknown destination
      - A request to a map entry that was never written carries an unknown destination into the lookups in four-state simulation. The ingress masks it, because such a request fails DECODE, and the health checker skips the cycles in which the presented destination is unknown.
+   * - Turns of reads and writes
+     - The interface specification leaves the order between a read and a write free and says only that the two queues take turns. No top-level test checks the turns, because the ports do not show when a staged write is ready. The storm test checks each channel's own order and prints how many groups of requests fit no single order across both.
+   * - Scope of the storms
+     - A storm has no reset, no low power, no change of the address map or of a class, and no failure by strikes, because its held responses are too few per destination to reach FAIL_THRESHOLD. Those are tested by their own directed tests. Only SEED 1 runs in ``make test``.
