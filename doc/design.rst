@@ -17,7 +17,7 @@ Units
      - AXI4 slave, checks, address map, class table, fast fail, tag and token allocation, write data buffer, request queue and TX stage
    * - Outstanding-request table
      - ``atl_ort``
-     - Link state and generation per tag, context RAM, free list, quarantine; the only place where tag state changes
+     - Link state and generation per tag, context RAM, free list and quarantine, and the only place where tag state changes
    * - Response matcher
      - ``atl_rsp_match``
      - VC 1 decode, the verdict from the table, drop and count of stale, duplicate and malformed responses
@@ -89,11 +89,11 @@ We compare the session for QUARANTINED tags too. Without that, a response from b
 Request path
 ------------
 
-Ingress handles one request per cycle. An AR enters its pipeline at once. An AW is checked first and then waits in a staging queue until all of its W beats are in the write data buffer, so a write whose data is late never holds the reads behind it in the in-order request queue. An unsupported AW never enters the buffer. Its W beats are taken and dropped, and it completes after WLAST, so a burst longer than the buffer cannot block the write channel.
+Ingress handles one request per cycle. An AR goes into the AR skid queue at once. An AW is checked first and then waits in a staging queue until all of its W beats are in the write data buffer, so a write whose data is late never holds the reads behind it in the in-order request queue. An unsupported AW never enters the buffer. Its W beats are taken and dropped, and it completes after WLAST, so a burst longer than the buffer cannot block the write channel.
 
 ARREADY, AWREADY and WREADY are flops, so each is computed a cycle ahead from the room that the AR queue, the staging queue and the buffer will have after this cycle's pushes and pops. While a write is open, WREADY follows the room in the buffer, because the beat belongs to the oldest staged AW whose data is not complete. With no write open we raise WREADY only for an AW that is already waiting (AWVALID high and AWREADY low), because AXI holds that AW until it is taken, and the first beat then goes in the same cycle as its AW. A beat that comes with a fresh AW is taken one cycle after it. For example, a master that drives AW and its first W beat together against an idle port sees AWREADY in the first cycle and WREADY in the second.
 
-The AR skid queue and the write staging queue store the raw address. A stage of its own registers the request picked from them, and the aperture subtract runs from that register, split at bit 32 into a carry-select, because a 64-bit subtract straight from the AXI pins does not fit the cycle. The pipeline then checks the request, decodes the address through the map RAM and reads the ID's class (stages 1 and 2), shows the destination to the health manager (stage 3), and allocates (stage 4). A link request takes the free-list head, reserves its read beats, appends its token to its ID's list in the reorder buffer, and is written to the context RAM and the timer RAM.
+The AR skid queue and the write staging queue store the raw address. A round-robin pick takes one request per cycle from their heads, in the order that the interface specification gives (section Requests at AXI), and a stage of its own registers it. The aperture subtract runs from that register, split at bit 32 into a carry-select, because a 64-bit subtract straight from the AXI pins does not fit the cycle. The pipeline then checks the request, decodes the address through the map RAM and reads the ID's class (stages 1 and 2), shows the destination to the health manager (stage 3), and allocates (stage 4). A link request takes the free-list head, reserves its read beats, appends its token to its ID's list in the reorder buffer, and is written to the context RAM and the timer RAM.
 
 Allocation decides from flops only. The health manager answers each lookup from a flop that holds the state the destination has in the cycle after it was shown, because the changes of the showing cycle are forwarded into it. Stage 3 shows its destination one cycle ahead, so stage 4 judges a request in its first cycle by that answer, and while it waits by the answer to its own destination. Either way the request is judged against the state its destination has in the allocation cycle, which the interface specification gives as the rule. A request that waited for a tag while its destination failed therefore completes locally with DEST_FAILED instead of following the drain marker. We split it this way because a lookup that returned in its own cycle would take the destination from ingress through the health manager's 1,024-way state mux and back into the allocation decision, across two unit boundaries, and no split of the period between the units leaves both sides room for that.
 
@@ -229,7 +229,14 @@ The port output flops need to go idle sooner than that. ``atl_reset`` also gives
 
 In the register block PREADY and PSLVERR are loaded in every cycle, so the port reset clears them from any state, and an access that is still selected when the reset ends is decoded again as a new one. ``irq`` is registered from the next interrupt status and enable, so it changes in the same cycle as the status register does.
 
-Deviations from the plan
-------------------------
+Review fixes
+------------
 
-The second review of the plan found cases that we fixed in the design, each covered by a test listed in the review table (see the design review record): the TX stage never discards a PENDING head, an AW is checked before it is staged, timeout and walk marks are masked with the live state every cycle, the session is compared for QUARANTINED tags, health is checked again at allocation, and tokens ahead of an aborted token on its ID are returned with priority.
+Several rules above come from cases that the design reviews found. The design review record gives each case with the test that covers it. Those that shaped the design are these:
+
+* the TX stage never discards a PENDING head,
+* an AW is checked before it is staged,
+* timeout and walk marks are masked with the live state every cycle,
+* the session is compared for QUARANTINED tags,
+* a request is judged against its destination's health in its allocation cycle,
+* tokens ahead of an aborted token on its ID are returned with priority.

@@ -1,7 +1,7 @@
 Design review record
 ====================
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second review of the plan added cases 1 to 6 at the end of the table, and the Murphi models added their own counterexamples (M and P rows). Every fault below was fixed in the plan or the design, except M5, which is a rule on the link layer and the remote node. Later changes to the timeout pipeline, the error log capture and the low-power wake were reviewed the same way (C rows), and the L rows are faults that tests of those changes found. The registered reset was reviewed the same way (S rows), and so was the move of allocation and fast fail to registered inputs (A rows). A test that fails today is listed in the known-issues list.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second review of the plan added cases 1 to 6 at the end of the table, and the Murphi models added their own counterexamples (M and P rows). Every fault below was fixed in the plan or the design, except M5, which is a rule on the link layer and the remote node. Later changes to the timeout pipeline, the error log capture and the low-power wake were reviewed the same way (C rows), and the L rows are faults that tests of those changes found. The registered reset was reviewed the same way (S rows), and so was the move of allocation and fast fail to registered inputs (A rows). Any test that fails is listed in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -115,7 +115,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - 5
      - A request waiting for a tag passes its destination's failure and follows the drain marker.
      - high
-     - Health is checked again at allocation.
+     - The request is judged against its destination's health in its allocation cycle.
      - ``test_review.test_case5_health_rechecked_at_allocation``, Murphi M2
    * - 6
      - Answered reads ahead of an aborted read on its ID wait in the normal ready queue and push the error past 1.25T.
@@ -185,7 +185,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - C2
      - Requests already due for timeout when their destination fails complete as timeouts, with strikes and log records, while the specification gave only the destination-abort codes.
      - medium
-     - The specification now allows either code for such a request, each with its own side effects.
+     - The specification allows either code for such a request, each with its own side effects.
      - ``test_due_fail.test_due_fail_read``, ``test_due_fail.test_due_fail_write`` (failure forced before, at and after the timeout, swept cycle by cycle across the meeting)
    * - C3
      - The free list is held for a queued log record while nothing is live, and ingress might take that for the every-tag-quarantined case and fail a request with TAGS_QUARANTINED.
@@ -195,7 +195,7 @@ The plan was reviewed before design work by reviewers who had no part in it and 
    * - C4
      - A health manager record written while table records wait in the queue takes a place in the log, and the last queued table record is dropped, against the rule that queued records all reach the log.
      - low
-     - The register map now says that a health manager record can take such a place.
+     - The register map says that a health manager record can take such a place.
      - None, the rule was corrected
    * - C5
      - A drain started in low power runs its timer while the link wakes up, so a slow wake-up can time the drain out before its marker is sent.
@@ -248,14 +248,14 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - The count is sized from NUM_SLOTS.
      - ``make lint``, ``test_unit_ingress``
    * - A6
-     - The new lookup stage holds a lone request in a cycle in which every other stage is empty. If it were left out of the ingress's busy term, ``lp_req`` could rise at IDLE_CYCLES = 1 and the request would wait for a whole handshake.
+     - The lookup stage holds a lone request in a cycle in which every other stage is empty. If it were left out of the ingress's busy term, ``lp_req`` could rise at IDLE_CYCLES = 1 and the request would wait for a whole handshake.
      - low
      - The busy term covers every pipeline stage, the pre-head and the head.
      - ``test_power.test_power_single_requests_small_idle``
    * - A7
      - A request whose map stage fell in DRAINING and whose allocation falls in HEALTHY completed with DEST_FAILED from the earlier check, against a rule that judges at allocation only.
      - low
-     - The map stage no longer looks up health. The interface specification judges a request in its allocation cycle only and gives the cycle counts at the ports.
+     - The map stage does not look up health. The interface specification judges a request in its allocation cycle only and gives the cycle counts at the ports.
      - ``test_fail_sweep.test_readmission_stream``, ``test_fail_sweep.test_fail_sweep_read``, ``test_fail_sweep.test_fail_sweep_write``
    * - A8
      - The interface specification said that requests are allocated in the order they arrive, while the ingress moves reads and staged writes into allocation by turns. A read can therefore be allocated after a write whose last W beat came later, and be judged against a later state of its destination. The storm test found it with a failure between a read whose AR was taken in cycle 6403 and writes whose last W beats were taken in cycles 6403 and 6404: the read got DEST_FAILED and the writes NOT_SENT.

@@ -88,7 +88,7 @@ A W beat is taken no earlier than the cycle in which its AW is taken. The first 
 APB4 slave
 ~~~~~~~~~~
 
-``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12), ``apb_pwdata`` (32), ``apb_pstrb`` (4), ``apb_pprot`` (3) in, and ``apb_prdata`` (32), ``apb_pready``, ``apb_pslverr`` out. An access to an unmapped offset completes with ``apb_pslverr``. The three outputs come from flops, so every access takes at least one wait state. Accesses to the address map, the class table and the destination command register can wait longer. The wait states and the registers are listed in `Registers`_.
+``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12), ``apb_pwdata`` (32), ``apb_pstrb`` (4), ``apb_pprot`` (3) in, and ``apb_prdata`` (32), ``apb_pready``, ``apb_pslverr`` out. An access to an unmapped offset completes with ``apb_pslverr``. The three outputs come from flops, so every access takes at least one wait state. Accesses to the address map, the class table and the destination command register can wait longer. The wait states are listed in `APB access`_ and the registers in `Register map`_.
 
 Link port
 ~~~~~~~~~
@@ -164,7 +164,7 @@ A request to a remote node takes one of 512 link tags, and a read also reserves 
 Address decode
 ~~~~~~~~~~~~~~
 
-The aperture starts at ``APERTURE_BASE`` and holds 1,024 windows of 2\ :sup:`WINDOW_SHIFT` bytes. For an address A:
+The aperture starts at ``APERTURE_BASE`` (``APERTURE_HI`` and ``APERTURE_LO`` together) and holds 1,024 windows of 2\ :sup:`WINDOW_SHIFT` bytes. For an address A:
 
 * offset = A - APERTURE_BASE, and A is outside the aperture when A < APERTURE_BASE or offset >> WINDOW_SHIFT >= 1,024,
 * the window is offset >> WINDOW_SHIFT, and the address map entry of that window gives a valid bit and a 10-bit destination node,
@@ -261,7 +261,7 @@ Message header
      - Description
    * - 2:0
      - type
-     - 0 read request, 1 write request, 2 drain marker, 4 read response, 5 write response, 6 drain answer; other values are malformed
+     - 0 read request, 1 write request, 2 drain marker, 4 read response, 5 write response, 6 drain answer. Other values are malformed.
    * - 11:3
      - tag
      - Link tag, 0 to 511
@@ -285,7 +285,7 @@ Message header
      - Beats of the request minus one
    * - 45:44
      - status
-     - In responses: 0 OKAY, 1 SLVERR, 2 DECERR, 3 completer timeout; 0 in requests
+     - In responses 0 OKAY, 1 SLVERR, 2 DECERR or 3 completer timeout, and 0 in requests
    * - 47:46
      - marker
      - Drain marker number, echoed in the drain answer
@@ -480,7 +480,7 @@ Where requests meet
    * - One address, two requests on different IDs
      - Free order, both at the destination and at AXI. The block does not order requests by address.
    * - One address, two requests on one ID
-     - Sent in request order on VC 0 and performed in that order by the completer, because the link keeps order per VC and the completer's master uses one ID per source
+     - Two reads, or two writes, are sent in request order on VC 0 and performed in that order by the completer, because the link keeps order per VC and the completer's master uses one ID per source. A read and a write meet in free order, as `Requests at AXI`_ gives.
    * - One tag, a response and a timeout in the same cycle
      - The response wins and the timeout is dropped
    * - One tag, the send and an abort in the same cycle

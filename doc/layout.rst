@@ -217,9 +217,9 @@ where a layout missed on a crossing's share, both units of that crossing
 were laid out again with the new share. The requester build's reorder
 buffer in the table was laid out while ``ret.tag`` had 30% and
 ``alloc.append_token`` 80% on the driver's side, shares that give the
-buffer less time on both ports than the constraint file gives now. Its
-layout with the present shares missed by 25.9 ps of setup at a data macro
-and 72.2 ps of hold inside the unit at WC. The crossing check takes each
+buffer less time on both ports than the constraint file gives. A layout
+with the shares of the file missed by 25.9 ps of setup at a data macro and
+72.2 ps of hold inside the unit at WC. The crossing check takes each
 unit's own port delays, so it covers the mix.
 
 The reduced-size targets (``make synth_reduced_<build>_<unit>``, ``make

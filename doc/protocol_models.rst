@@ -1,16 +1,16 @@
 Protocol models
 ===============
 
-The tag lifecycle is the part of Ashtabula-TL where a slip corrupts data or hangs an AXI ID, so we model-checked it in Murphi before writing atl_ort and atl_rob. There are two models in ``dv/murphi``. The message model follows requests, responses, drain markers and their answers between the requester and one remote node, with every step atomic. The pipeline model follows the ingress's allocation stage and TX head, atl_ort and atl_rob cycle by cycle, with the registers and RAM latencies of the architecture description, so that it catches the races that only exist because a stage reads state that another stage writes later. Both are checked with rumur, and ``make model`` runs them outside CI.
+The tag lifecycle is the part of Ashtabula-TL where a slip corrupts data or hangs an AXI ID, so we model-checked it in Murphi before writing atl_ort and atl_rob. There are two models in ``dv/murphi``. The message model follows requests, responses, drain markers and their answers between the requester and one remote node, with every step atomic. The pipeline model follows the ingress's allocation stage and TX head, atl_ort and atl_rob cycle by cycle, with the registers and RAM latencies of the design description, so that it catches the races that only exist because a stage reads state that another stage writes later. Both are checked with rumur, and ``make model`` runs them outside CI.
 
-Each model has a few ``FIX_`` constants. Each one selects a rule that the models showed to be wrong as first planned, or a bypass that the RTL needs. With every flag true the model passes. ``make model`` also builds one copy per flag with that flag false and requires the checker to find the counterexample, so every check below is known to be able to fail.
+Each model has a few ``FIX_`` constants. Each one selects a rule that the models showed to be needed, or a bypass that the RTL needs. With every flag true the model passes. ``make model`` also builds one copy per flag with that flag false and requires the checker to find the counterexample, so every check below is known to be able to fail.
 
 Message model
 -------------
 
-The requester has a tag table with the five link states of the architecture description (section Tags, tokens and generations), a return state per token, a FIFO free list, local tokens for requests that complete inside the block, the in-order request queue and the allocation stage, and one list per AXI ID for return order. Requests travel on VC 0 and responses on VC 1, each in order. The completer takes requests into a small set of slots and answers them in order per channel (reads and writes separately), late if it likes. It can also send one response twice and stop answering one request altogether. Timeouts are aborts of any PENDING or OUTSTANDING tag at any time. A destination can fail, which starts an abort walk, and software can then start a drain. The drain marker goes through the request queue, the completer answers it as the architecture description states (section Completer), and the answer starts a release walk. A drain can also time out. A reset clears the block but not the link or the completer, and software then writes a session value.
+The requester has a tag table with the five link states of the design description (section Tags, tokens and generations), a return state per token, a FIFO free list, local tokens for requests that complete inside the block, the in-order request queue and the allocation stage, and one list per AXI ID for return order. Requests travel on VC 0 and responses on VC 1, each in order. The completer takes requests into a small set of slots and answers them in order per channel (reads and writes separately), late if it likes. It can also send one response twice and stop answering one request altogether. Timeouts are aborts of any PENDING or OUTSTANDING tag at any time. A destination can fail, which starts an abort walk, and software can then start a drain. The drain marker goes through the request queue, the completer answers it as the design description states (section Completer), and the answer starts a release walk. A drain can also time out. A reset clears the block but not the link or the completer, and software then writes a session value.
 
-A message that the receiving state does not expect is an error, except where the plan drops and counts it: a response that matches no OUTSTANDING or QUARANTINED tag, and a drain answer that matches no drain in flight.
+A message that the receiving state does not expect is an error, except where the design drops and counts it: a response that matches no OUTSTANDING or QUARANTINED tag, and a drain answer that matches no drain in flight.
 
 The checks are:
 
@@ -33,7 +33,7 @@ The health manager's four lookup ports are registers. At every edge, each one lo
 
 The ingress keeps the read slot count and the local token bitmap, and the reorder buffer sends its returns from flops. A link read takes one slot, because every read is one beat here. The ROB returns the slot through a delay line of ``RELEASE_DELAY`` flops that starts on the read's accepted beat. A local completion takes the lowest free local token, and the ROB returns the token from the R or B return flop in the cycle after its response was accepted on AXI. When a return and an allocation fall in the same cycle, the ingress counts both.
 
-In one cycle atl_ort judges every event against its registered state: allocation, the sent grant, response claim, late release, the aborts and drain releases from the read and write lanes, TX discard and return done, with the priorities of the architecture description. The matcher holds the response data one stage, so a claim writes done one cycle later. Aborts and local completions write done in their own cycle. A tag that becomes idle goes into the release queue, which writes one tag per cycle into the free list.
+In one cycle atl_ort judges every event against its registered state: allocation, the sent grant, response claim, late release, the aborts and drain releases from the read and write lanes, TX discard and return done, with the priorities that the design description gives (section Tags, tokens and generations). The matcher holds the response data one stage, so a claim writes done one cycle later. Aborts and local completions write done in their own cycle. A tag that becomes idle goes into the release queue, which writes one tag per cycle into the free list.
 
 The timeout engine follows atl_timeout stage by stage. Allocation fills the write register, and the timer RAM is written from it in the next cycle. The sweep reads one entry per cycle while a tag is live or a walk is waiting or in its pass, and the RAM returns the old entry if that entry is written in the read cycle. The next cycle judges the entry against the tag state of that cycle. An entry written in the read cycle comes from a forward register instead, and one allocated in the read cycle is merged from the write register. The result goes into the mark register, and a cycle later into the expired map or the walk map, which keep only tags that are still live (quarantined, for a release walk). Each lane offers one map bit of its kind per cycle into its lane register, and the event reaches atl_ort only if its tag is still in the marked state. A walk joins the pass at entry 0, leaves it after the last entry, and is done once its map is empty and the mark register holds none of its marks. The done pulse reaches the health manager a cycle later.
 
@@ -111,19 +111,20 @@ What the models leave out:
 * In the pipeline model, the full state space with writes. With reads and writes together the state space does not finish within five minutes, so that run is limited to 15 cycles. It runs on one thread, because rumur's threads do not search breadth first, and with several of them a bounded run skips states that a thread first reaches on a longer path. The write engine is the read engine's logic on its own list, and the full runs cover that logic on reads.
 * In the pipeline model, timeouts together with a second destination or with two local tokens. Each of these ran for ten minutes on one thread without finishing, so the runs with two destinations or two local tokens have no timeouts. The main run has one destination and one local token, so an allocation never meets a local token's return there, and its read slots come back one cycle late, so S4 never waits for a slot. The credits runs leave out drains as well, to stay well inside five minutes, and only the bounded one has writes, which is where two local tokens come back in the same cycle on the R and B lanes.
 * In the pipeline model, the ingress stalls other than tags, local tokens and read slots (request queue space, the power handshake), the drain marker in the request queue, and reads longer than one beat.
+* In the pipeline model, the AR queue, the write staging queue and the pick between them. The request in S3 is a free input in every cycle, so the runs with writes take every order of reads and writes that the pick can give, up to their bound.
 * More than one ID per channel, so the priority ready queue never has to choose between IDs, and data beats (every token returns in one beat).
 * In the timeout engine, more than one entry per timer word, the epoch counters themselves, and more than one walk at a time. A walk request reaches the walk slot at once, without the request flags and the health manager's registers, and the health manager turns the destination HEALTHY in the cycle of the done pulse.
 * Strikes, the SUSPECT state, credits counted in beats, the power handshake and APB. Without strikes, at most one change of state reaches the lookups in a cycle, so the order in which the forwarding applies the control port and the two strike ports is not checked.
 
-Rules the plan left open
+Rules the models settled
 ------------------------
 
-We had to decide the following to write the models. The specification should carry them.
+We had to decide the following to write the models.
 
 * Allocation waits while any tag in use is not QUARANTINED, and that includes a tag whose response was claimed but whose token has not yet been returned, and an ABORTED_UNSENT tag still in the request queue. Only when every tag in use is QUARANTINED does a request complete locally with TAGS_QUARANTINED.
 * A drain answer carries the marker number and the session, and it is accepted only while its destination is DRAINING with that marker in flight. Any other drain answer is dropped and counted, for example one that arrives after its drain timed out.
 * A drain that times out sends the destination back to FAILED and starts a new abort walk, because an entry can reach the destination between the first walk and the drain.
-* The completer answers a marker once as many responses as it had open requests at the marker's arrival have gone out, as the architecture description states. With the allocation fix below, no request behind the marker can reach the completer, so those responses are exactly the earlier ones.
+* The completer answers a marker once as many responses as it had open requests at the marker's arrival have gone out. With the allocation fix below, no request behind the marker can reach the completer, so those responses are exactly those of the earlier requests, which is the rule of the design description (section Completer).
 * A duplicate response must reach the requester before its tag has been allocated again as many times as the generation has values (16 with four bits). No generation width can catch a duplicate held longer, so this is a requirement on the link and the remote node, and the message model holds back the allocation that would break it. Without that, the model delivers a duplicate to a later request (case M5 below).
 * In the pipeline, the matcher writes done one cycle after its claim, and aborts and local completions write done in the cycle atl_ort accepts them.
 * When the sweep marks an entry in the same cycle as the tag's response is claimed, the clear wins (see case P2).
@@ -133,7 +134,7 @@ We had to decide the following to write the models. The specification should car
 Counterexamples and fixes
 -------------------------
 
-Each counterexample below gives the stimulus, what the specification expects, and what the plan as first written did. The test that covers each one in simulation is named in the design review record: M1 to M5 are top-level tests, and P3 to P5, which need exact cycle alignment inside the reorder buffer, are unit tests of ``atl_rob``.
+Each counterexample below gives the stimulus, what the specification expects, and what the design did without the fix. The test that covers each one in simulation is named in the design review record: M1 to M5 are top-level tests, and P3 to P5, which need exact cycle alignment inside the reorder buffer, are unit tests of ``atl_rob``.
 
 .. list-table::
    :header-rows: 1
@@ -152,7 +153,7 @@ Each counterexample below gives the stimulus, what the specification expects, an
      - A request to destination D passes the health check. D fails and its abort walk finishes before the request is allocated. Software starts the drain, and the request is allocated behind the marker and sent after it. It times out and is quarantined. The completer answers the marker before it answers the request.
      - The tag stays QUARANTINED until the request's response arrives.
      - The drain answer starts the release walk, which frees the tag while its response is still to come, so the late response can meet a new request on that tag.
-     - Allocation checks the destination's health again, and a request to a FAILED or DRAINING destination completes locally with DEST_FAILED.
+     - Allocation judges the request against its destination's health in its own cycle, and a request to a FAILED or DRAINING destination completes locally with DEST_FAILED.
    * - M3
      - A read is sent under session 1 and answered, and the block is reset before the response arrives. Software writes session 0, and a new read gets the same tag and generation, is sent and times out. The old response then arrives.
      - The old response is dropped as stale, and the tag stays QUARANTINED.

@@ -26,7 +26,7 @@ an interface's modport (``axi.awaddr``, ``tbl.req_valid``). No logic or
 constant crosses a unit border. Each unit is still built where it stands,
 with the timing of its whole build, so the two builds give different
 netlists of the same unit. ``make synth`` ends by comparing the unit modules
-of the two builds, and at present none is the same in both.
+of the two builds, and none is the same in both.
 
 ``syn/netlist_units.py`` then fails if a module other than the top and the
 units holds a cell, if a unit is missing, placed twice or holds another

@@ -1,7 +1,7 @@
 Verification
 ============
 
-We check the requester build at its ports against a Python reference model of the tag lifecycle. The model and the tests were written from the interface specification and the register map only, never from the RTL. The testbench runs in cocotb on Verilator with assertions enabled, so the bound checkers fire during every test.
+We check the requester build at its ports against a Python reference model of the tag lifecycle. The model and the tests were written from the interface specification and the register map only, never from the RTL. The testbench runs in cocotb with assertions enabled, on the simulator named in ``tools/`` or on Verilator, so the bound checkers fire during every test.
 
 Testbench
 ---------
@@ -60,7 +60,7 @@ The model itself has unit tests (``dv/model/test_*.py``, run by pytest). They co
 Tests
 -----
 
-Random tests run on fixed seeds (``TB_SEED``, default 1).
+Random tests run on fixed seeds (``SEED``, default 1).
 
 .. list-table::
    :header-rows: 1
@@ -122,7 +122,7 @@ A second set of top-level tests covers what happens when responses do not come b
 
 The timeout window is measured from the AR handshake of a read and from the AW handshake of a write for the upper bound, and from the later of AW and WLAST for the lower bound, with no margin. Each figure is the completion cycle minus the issue cycle, divided by T.
 
-To hit a response and a timeout in the same cycle we do not need to see inside the block. Each run starts from reset and issues one request at the same cycle, so its abort always falls on the same cycle, and only the arrival of its held response moves. A bisection finds the first arrival cycle at which the abort wins, and the four cycles on each side of it are run too. At the smallest T the response wins up to 3,397 cycles after issue and the abort from 3,398 on, for 64 B reads, 256 B reads and writes alike.
+To hit a response and a timeout in the same cycle we do not need to see inside the block. Each run starts from reset and issues one request at the same cycle, so its abort always falls on the same cycle, and only the arrival of its held response moves. A bisection finds the first arrival cycle at which the abort wins, and the four cycles on each side of it are run too. At the smallest T the response wins up to 3,397 cycles after issue and the abort from 3,398 on, for 64 B reads, 256 B reads and writes alike (the ``race`` lines of ``make test_timeout`` and ``make test_review``).
 
 .. list-table::
    :header-rows: 1
@@ -209,7 +209,7 @@ Two more modules run on the requester build. ``make test_due_fail`` runs the fir
      - the same with a wake-up of half the drain timeout
      - the drain is answered and finishes
 
-``make test_timeout``, ``make test_health`` and ``make test_review`` run the three modules, and ``make timeout_window`` and ``make fail_target`` the two targets. Results go to ``build/tb_health`` unless ``TB_HEALTH_BUILD`` says otherwise.
+``make test_timeout``, ``make test_health`` and ``make test_review`` run the three modules, and ``make timeout_window`` and ``make fail_target`` the two targets.
 
 Error log and drain answers
 ---------------------------
@@ -506,7 +506,7 @@ Unit tests of the shared modules
 
 The register slice ``atl_reg_slice`` and the gated flop bank ``atl_gated_bank`` have unit tests of their own, written from the contracts of the two modules. Each target builds its module once per parameter set, with the parameters given as ``-G`` options, and runs the same tests on every build. Expected values come from a Python queue or array model. A cycle watchdog fails any test still running after 40,000 cycles.
 
-``make test_unit_reg_slice`` builds the slice at WIDTH 16 with the six settings below and runs the same tests on each. The first four cover SKID and GATE_VALID with the parameters added since the contract at their defaults. The last two are the settings of the reorder buffer's R output slice and of the completer's R input slice.
+``make test_unit_reg_slice`` builds the slice at WIDTH 16 with the six settings below and runs the same tests on each. The first four cover SKID and GATE_VALID with the other parameters at their defaults. The last two are the settings of the reorder buffer's R output slice and of the completer's R input slice.
 
 .. list-table::
    :header-rows: 1
