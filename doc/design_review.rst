@@ -262,3 +262,8 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - low
      - The specification gives the merge. Reads keep their AR order and writes their AW order, the two queues take turns, and the order between a read and a write is free. AXI4 sets no order between the read and write channels, and the plan keeps a write out of the pipeline until its data is in, so no arrival order across the two can hold.
      - ``test_storm.test_storm`` on both builds, which checks each channel's own order against every failure, drain start and re-admission
+   * - A9
+     - The specification first said that the completer's local timeout runs until local memory's answer is taken, and that the completer takes at most eight write answers while VC 1 credit is withheld. A test with credit withheld found three differences: an answer that waits in the completer's input register can still time out, the timer marks no request while four status 3 answers wait, so a request past its timeout can still be answered with its data once credit is back, and 12 write answers are taken.
+     - low
+     - The specification describes the input registers, the answer queues and the send stage, bounds what the completer holds, and leaves the choice between status 3 and the local answer to whichever is queued first. The requirements ask only for a local timeout with error responses, and every request is still answered exactly once.
+     - ``test_cpl_credit.test_cpl_credit_reads_held``, ``test_cpl_credit.test_cpl_credit_writes_held``, ``test_cpl_credit.test_cpl_credit_both_held``
