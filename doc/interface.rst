@@ -458,7 +458,7 @@ In the bridge build, inbound requests on VC 0 go to the AXI4 master. The master 
 
 A request that gets no local response within its local timeout is answered with status 3, which the requester reports as REMOTE_TIMEOUT. With a local epoch of E = LOCAL_EPOCH_TICKS x TIMEBASE_DIV cycles, which must be at least 16 cycles, the answer leaves between 32E and 33E + 256 cycles after the request arrived, because a sweep of the 256 slots takes 256 cycles. At E = 105 that is within 1.1 times 32E. Its late local response is dropped when it arrives.
 
-The local timeout of a request runs until its local answer is queued to leave. An answer taken from local memory first waits in an input register of two entries for each of R and B, and moves on only while the completer has room for it: 16 chunks of four beats for read data, and eight places for write answers. The send stage takes up to two more messages ahead of the link. While VC 1 holds too little credit, the queued answers wait. The completer then holds at most 16 read answers and ten write answers, and two more beats of each kind in its input registers, and lowers RREADY or BREADY. The requests whose answers are not queued keep ageing, one whose answer waits in an input register included, so they can time out. At most four status 3 answers wait to leave, and while four wait, the timer marks no further request. So after such a stall, a request older than its local timeout is answered either with status 3 or with its local answer, whichever is queued first. The bounds above hold while VC 1 has credit for the completer's answers. Either way every request is answered exactly once, and a local answer that comes after its status 3 is dropped and counted in CNT_CPL_LATE_DROPPED.
+The local timeout of a request runs until its local answer is queued to leave. An answer taken from local memory first waits in an input register of two entries for each of R and B, and moves on only while the completer has room for it: 16 chunks of four beats for read data, and eight places for write answers. The send stage takes up to two more messages ahead of the link. While VC 1 holds too little credit, the queued answers wait. The completer then holds at most 16 read answers and ten write answers, and two more beats of each kind in its input registers, and lowers RREADY or BREADY. The requests whose answers are not queued keep ageing, one whose answer waits in an input register included, so they can time out. At most four status 3 answers wait in the timer's queue, besides those that the send stage has taken, and while four wait there, the timer marks no further request. So after such a stall, a request older than its local timeout is answered either with status 3 or with its local answer, whichever is queued first. The bounds above hold while VC 1 has credit for the completer's answers. Either way every request is answered exactly once, and a local answer that comes after its status 3 is dropped and counted in CNT_CPL_LATE_DROPPED.
 
 A drain marker is answered once every request from the marker's source that arrived before it has been answered, and the answer goes out behind those responses. An inbound VC 0 message of any other type is taken and dropped. The requester build drops inbound VC 0 messages and counts them.
 
