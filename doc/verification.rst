@@ -303,6 +303,57 @@ A third set of tests runs on ``atl_bridge_top`` as well. ``dv/tb/atl_bridge_env.
      - toggle coverage of the table, timer and reorder storage over 50,000 idle cycles after traffic
      - idle target
 
+Completer timeout under withheld VC 1 credit
+--------------------------------------------
+
+``make test_cpl_credit`` runs ``dv/tb/test_cpl_credit.py`` on the bridge build. The link model withholds VC 1 credit from the block's TX side, so no answer of the completer can leave, while two far sources send reads of four beats and writes of one beat and local memory answers within 2 to 6 cycles. The local epoch is 20 cycles (LOCAL_EPOCH_TICKS 20, TIMEBASE_DIV 1). By the interface specification, section Completer, a status 3 answer is then queued between 640 and 916 cycles after its request arrived while VC 1 has credit. With credit withheld, the completer queues at most 16 read answers and ten write answers and keeps two more beats of each kind in its input registers. An answer in an input register keeps ageing, at most four status 3 answers can wait in the timer's queue besides the two places of the send stage, and a request that is past its timeout when credit comes back can be answered with either status 3 or its local answer.
+
+The test watches the AXI4 master and records the cycle in which each request's local answer is taken (the RLAST or B handshake), and a listener on the link records how and when each request is answered. The far node checks that every answer matches an open inbound request and that read data matches its reference. In every test the test fails when:
+
+* a request is not answered exactly once, or is answered while VC 1 credit is still withheld,
+* a status 3 answer leaves earlier than 640 cycles after arrival,
+* ``CNT_CPL_LOCAL_TIMEOUT`` or ``CNT_CPL_LATE_DROPPED`` differs at the end from the number of status 3 answers seen,
+* ``CNT_CPL_LOCAL_TIMEOUT``, polled over APB throughout the hold, exceeds six or exceeds the number of requests that arrived at least 640 cycles earlier.
+
+With credit present, or withheld for less than 640 cycles, the test also fails when:
+
+* a request whose local answer was taken more than 916 cycles after arrival is answered with data, or one whose answer was taken earlier than 632 cycles is answered with status 3 (640 less 8 cycles for the answer to be queued),
+* an answer leaves later than 64 cycles, plus one for each VC 1 beat that left ahead of it, after the cycle it was ready. That is its arrival with credit present, and otherwise the later of the credit return and the cycle its local answer was taken. A status 3 answer is ready 916 cycles after arrival, or at the credit return if that is later.
+
+The three held tests withhold credit until 980 cycles after the last arrival, so every request that is not queued by then is past its timeout. Because nothing can leave, the completer can only queue answers up to its limits and drop the local answers of the six or fewer requests it has timed out. These tests count the local answers taken during the hold by how each request was answered, and fail when:
+
+* the whole reads answered with data are not exactly 16,
+* the write answers answered OKAY are fewer than ten with writes alone, or fewer than eight with reads too, or more than twelve,
+* more answers are answered with status 3 than the requests timed out by the release plus the two B responses that can still wait in their input register,
+* more read beats are taken than four for each whole read plus two,
+* an answer leaves later than 64 cycles, plus one for each VC 1 beat ahead of it, after the later of the credit return and the cycle its local answer was taken, whichever its status.
+
+A read answer in the send stage keeps its chunk, as the limit of 16 read answers implies, so with reads and writes mixed the send stage can leave only eight places to write answers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic and credit
+     - Expected
+   * - ``test_cpl_credit_reads_held``
+     - 40 reads, credit given back 980 cycles after the last arrival
+     - 16 reads answered with data from answers taken during the hold, the other 24 with data or status 3
+   * - ``test_cpl_credit_writes_held``
+     - 24 writes, as above
+     - 10 to 12 writes answered OKAY from answers taken during the hold, the others OKAY or status 3
+   * - ``test_cpl_credit_both_held``
+     - 24 reads and 12 writes, as above
+     - 16 reads and 8 to 12 writes, because each kind has its own limit
+   * - ``test_cpl_credit_present``
+     - 40 reads and 24 writes, credit throughout
+     - no status 3
+   * - ``test_cpl_credit_short_hold``
+     - 40 reads and 24 writes, credit withheld until 200 cycles after the first arrival
+     - no status 3
+
+The target takes about 15 seconds and was run at SEED 1 and SEED 2, with all five tests passing at both. During the hold the counter first rises about 790 cycles after the first arrival and stops at four. In ``test_cpl_credit_reads_held`` 20 whole reads are taken during the hold, 16 of them answered with data and four dropped behind their status 3. The held tests see 20, 10 and 9 status 3 answers at SEED 1, and 20, 9 and 9 at SEED 2.
+
 Ends of the ranges
 ------------------
 
