@@ -354,6 +354,50 @@ A read answer in the send stage keeps its chunk, as the limit of 16 read answers
 
 The target takes about 15 seconds and was run at SEED 1 and SEED 2, with all five tests passing at both. During the hold the counter first rises about 790 cycles after the first arrival and stops at four. In ``test_cpl_credit_reads_held`` 20 whole reads are taken during the hold, 16 of them answered with data and four dropped behind their status 3. The held tests see 20, 10 and 9 status 3 answers at SEED 1, and 20, 9 and 9 at SEED 2.
 
+Returned slots and tokens against low power, reset and failure
+---------------------------------------------------------------
+
+``make test_power_returns`` runs ``dv/tb/test_power_returns.py`` on the requester build and ``make test_power_returns_bridge`` on the bridge build. The ingress keeps its own counts of free read slots and local tokens, and the reorder buffer gives them back as the reads and local completions leave on R and B. These tests check that the counts come back whole when those returns meet the low-power handshake, a reset or a destination failure.
+
+Most cases start from a fill. A 64 B read and a write to a destination that holds its responses take the head of two IDs, 63 local requests wait behind them, and 127 reads of 256 B and three of 64 B take the rest of the 512 slots. The fill then shows both limits at the ports: one more 64 B read waits until a single slot is returned, the 64th local request completes, and with a 64th token held the 65th local request waits. All responses are then released at once, so the last slot return and the last token return end the stream a few cycles apart and in changing order. The event of the case is placed against the last completion on AXI, and the next fill shows again that exactly 512 slots and 64 tokens are free.
+
+Every case runs against the reference model, so each request must complete exactly once with its code and data. The port monitor must report nothing, the link model fails a test that sends a message while ``lp_req`` or ``lp_ack`` is high, and no read seen on the TX port may have been allocated between a rise of ``lp_req`` and the fall of ``lp_ack``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_returns_meet_low_power``
+     - ``lp_ack`` 1 to 4 cycles after ``lp_req``, at IDLE_CYCLES 1 and 2, with the next fill's first read presented at every cycle from the last completion through the rise of ``lp_req`` and into ``lp_ack`` high. ``lp_req`` rises no sooner than IDLE_CYCLES allows and at most 40 cycles later, and for each delay the reads land while awake, with ``lp_req`` alone high and with both high
+   * - ``test_returns_meet_link_leaving``
+     - the link layer leaves low power on its own 0 to 6 cycles after ``lp_ack``, ``lp_req`` follows it down within 16 cycles, and the next fill starts 0 to 4 cycles later
+   * - ``test_returns_meet_reset``
+     - a reset of one or three cycles whose edge *n* falls in every cycle from the last completion into low power, at ``lp_ack`` delays 1 and 2, and three more while the last reads and local requests are still leaving on R. Software then sets the block up again with a new session, and the fill finds both limits whole
+   * - ``test_returns_meet_force_fail``
+     - FORCE_FAIL of the destination that held the fill, started 1 to 7 cycles after the last response beat reaches the block or 1 to 9 cycles after the last completion, at ``lp_ack`` delays 1, 2 and 4. The failures must take effect while awake, with ``lp_req`` alone high and with both high. A response that reached the block up to 16 cycles before the failure may be claimed or aborted. The next fill takes its 64th and 65th local tokens with DEST_FAILED requests to the failed destination
+   * - ``test_failure_meets_waiting_reads``
+     - 128 reads of 256 B hold every slot, and two 64 B reads and a 256 B read to a second destination wait for slots with a local request behind them. A read judged against a failed destination takes a local token and no slots, so a failure with no slot coming back must still complete all three with DEST_FAILED. Then one held read is answered, which frees four slots, and the first FAILED cycle is swept from 8 cycles before that answer to 2 cycles past the send of the second 64 B read
+   * - ``test_random_traffic_with_low_power``
+     - 3,000 reads, writes and local requests in bursts with quiet gaps, IDLE_CYCLES 1 to 4, ``lp_ack`` and wake-up delays drawn for every handshake, the link leaving on its own, four runs past both limits and, in the bridge, inbound requests. At least 20 handshakes must occur, and a fill ends the test
+
+In the failure sweep, a run with the failure 150 cycles after the answer gives each 64 B read's TX cycle, and its allocation cycle is 6 cycles earlier. A read whose destination is FAILED in its allocation cycle must complete with DEST_FAILED. One allocated before the failure that has not reached the TX port by the first FAILED cycle must complete with NOT_SENT, and one that has must complete with DEST_ABORT_READ. The 256 B read must always get DEST_FAILED, because only two slots are left for it until a 64 B read ahead of it completes, and that happens only after the failure. No waiting read may reach the TX port after the first FAILED cycle. The reference model judges a request at its AR, so the test tells it that a read still waiting when its destination fails may complete with DEST_FAILED, as the interface specification gives in section When a request is judged.
+
+The two targets were run with the default simulator at seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Tests passed
+     - Run time
+   * - ``test_power_returns``
+     - 6 of 6
+     - 1 min 56 s
+   * - ``test_power_returns_bridge``
+     - 6 of 6
+     - 2 min 25 s
+
 Ends of the ranges
 ------------------
 
