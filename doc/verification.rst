@@ -39,6 +39,8 @@ Inputs are driven just after the rising edge and every port is sampled at the fa
 
 The bound checkers count on the registered reset too. A unit's reset copy has no value before the first reset reaches it, so the checkers of the table, the matcher, the timeout engine and the health manager stay disabled until they have seen their unit's reset low once. The checkers of the units that drive port flops (ingress, reorder buffer, link interface, registers and completer) are disabled instead while ``port_en`` is low, because ``port_en`` drops a valid without a handshake and the unit reset follows. Their own properties check that every port output is low in the cycle after ``port_en`` was low (for example ``a_no_valid_port_off`` in the reorder buffer).
 
+A disable condition is not sampled, and the two simulators apply it differently at the end of a reset. A unit's reset copy is a flop, so at the last edge that samples it low its current value is already high. The default simulator starts an attempt at that edge and does not disable it, while Verilator uses the sampled value and does. An attempt started there would judge values sampled in reset, or just before it after a one-cycle reset, against the state after the reset. Every property and cover point that spans more than one cycle (``|=>`` or ``##``) therefore repeats its reset term, sampled, in its antecedent, as in ``rst_n && cmd_valid |=> cmd_done``. Where a checker is disabled by both ``rst_n`` and ``port_en``, either term will do, because the two rise at the same edge. A ``$past``, ``$stable``, ``$rose`` or ``$fell`` evaluated in the first cycle after a reset reaches into the last reset cycle on both simulators, so such a property either takes ``$past(rst_n)`` as well or starts from a flop that the reset clears (``s4_loaded_q`` in the ingress checker, for example). Properties that check the reset itself, such as ``a_no_valid_port_off``, have no disable condition and are not affected. The completer checker clears its models while ``port_en`` is low, two cycles ahead of the unit, so its single-cycle checks take the sampled ``rst_n`` and ``port_en`` too.
+
 Scoreboard
 ----------
 
@@ -541,6 +543,38 @@ Resets against the port rules
      - a reset with ``lp_req`` and ``lp_ack`` high. ``lp_req`` clears at once, nothing is sent while ``lp_ack`` stays high, and the four-phase order holds afterwards
 
 ``make test_reset_local`` runs ``test_reset_with_local_memory`` (``dv/tb/test_reset_local.py``) on the bridge build. Reads and writes from every far source are outstanding at local memory when the block and local memory are reset together, as the specification requires of the integration. New requests on the same AXI IDs must then all be answered, and the port monitor must report nothing.
+
+Short resets at every alignment
+-------------------------------
+
+``dv/tb/test_reset_short.py`` pulses ``rst_n`` for one, two and three cycles, one test for each length, under busy traffic with every checker bound. ``make test_reset_short`` runs it on the requester build and ``make test_reset_short_bridge`` on the bridge build. Each test places its resets against events of the kinds below, one reset for each offset, so the units' last reset cycles fall before, on and after each event. The port monitor runs beside the scoreboard. After every reset software writes a new session, the map and an IDLE_CYCLES of 16, and 60 cycles of new reads and writes (and inbound requests in the bridge) must then complete as the reference model says before the next event starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Edge *n*
+     - What is in flight
+   * - traffic
+     - 2 to 7 cycles after 80 cycles of traffic
+     - reads and writes at about 0.6 per cycle on four destinations with 20 to 60 cycles of latency, with their responses
+   * - health command
+     - 0 to 5 cycles after the cycle whose falling edge starts the APB setup phase
+     - FORCE_FAIL or START_DRAIN of an idle destination, held through the reset and decoded again after it
+   * - map write
+     - 0 to 7 cycles after the setup phase starts
+     - a write of ``TBL_DATA`` that the APB master drops at the reset, so the table request is left to the reset
+   * - drain
+     - 0 to 6, 8, 12, 20, 32 and 48 cycles after the setup phase starts
+     - START_DRAIN of a FAILED destination, with its marker and answer in flight
+   * - low power
+     - 2 to 8 and 10 cycles after ``lp_req`` rises
+     - the handshake before and after ``lp_ack`` rises, with a read that wakes the port at every other offset
+   * - completer (bridge build)
+     - 2, 5, 8, 14, 22 and 32 cycles after 40 cycles of inbound requests at about 0.9 per cycle
+     - requests at local memory, with 10 to 40 cycles of latency, and responses on their way out
+
+Both targets pass on the simulator in ``tools/`` and with ``SIM=verilator``, with 40 resets in each requester test and 46 in each bridge test. To show that the test reaches the hazard, we ran it on copies of the checkers without the sampled reset terms. The one-cycle test then fails on both builds with ``a_cmd_done`` of the health manager's checker, whose command is sampled at the units' only reset edge, and with ``a_tbl_held_until_ack`` of the register checker, whose table request is pending there. On the bridge build it also fails with ``a_rsp_answered`` and ``a_slot_sent`` of the completer checker. The two- and three-cycle tests pass on those copies, because there the attempt at the last reset edge starts from the reset state. With ``SIM=verilator`` the same copies pass all three requester tests, because Verilator disables that attempt.
 
 Unit tests of the port flops
 ----------------------------

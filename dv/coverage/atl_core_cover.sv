@@ -92,9 +92,11 @@ module atl_core_cover #(
 
 endmodule
 
+// The core has no rst_n of its own, so the cover points wait for every
+// unit's copy of the reset
 bind atl_core atl_core_cover u_core_cover (
     .clk               (clk),
-    .rst_n             (rst_n),
+    .rst_n             (&rst_copy_n),
     .rsp_valid         (rsp.evt_valid),
     .rsp_tag           (rsp.evt_tag),
     .abort_read_valid  (abort_read.valid),

@@ -9,7 +9,8 @@ module atl_ingress_tx_cover (
 
   // Failure while the head waits for link credit
   c_fail_while_waiting_credit :
-  cover property (@(posedge clk) disable iff (!rst_n) head_link && !lane_ready ##1 abort_req);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      rst_n && head_link && !lane_ready ##1 abort_req);
 
 endmodule
 

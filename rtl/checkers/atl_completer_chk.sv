@@ -238,8 +238,17 @@ module atl_completer_chk #(
   end
 
   // Responses and drain answers, the same rules as the model above in concurrent form
+  //
+  // The models are cleared from the first edge of port_en low, while the unit
+  // runs on its old state until its own reset. The disable condition is not
+  // sampled, so at the last reset edge, where the unit's reset copy and port_en
+  // rise, the checks below would compare that old state with the cleared
+  // models. Each one therefore also takes the sampled rst_n and port_en.
+  logic live;
   logic rsp_owed;
   logic answer_ready;
+
+  assign live = rst_n && port_en;
 
   always_comb begin
     rsp_owed = owed[out_key];
@@ -253,30 +262,32 @@ module atl_completer_chk #(
   end
 
   a_rsp_owed :
-  assert property (@(posedge clk) disable iff (!rst_n || !port_en) rsp_out |-> rsp_owed);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) live && rsp_out |-> rsp_owed);
 
   a_answer_after :
-  assert property (@(posedge clk) disable iff (!rst_n || !port_en) answer_out |-> answer_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      live && answer_out |-> answer_ready);
 
   // Slots are taken free and freed exactly once, after the response and the memory answer
   a_rsp_answered :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
-      sent_valid |-> sent_status == RSP_TIMEOUT || mem_done_q[sent_slot]);
+      live && sent_valid |-> sent_status == RSP_TIMEOUT || mem_done_q[sent_slot]);
 
   a_slot_alloc :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
-      alloc |-> !slot_open[alloc_slot]);
+      live && alloc |-> !slot_open[alloc_slot]);
 
   a_slot_sent :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
-      sent_valid |-> taken_q[sent_slot] && !slot_sent_q[sent_slot]);
+      live && sent_valid |-> taken_q[sent_slot] && !slot_sent_q[sent_slot]);
 
   a_slot_open :
-  assert property (@(posedge clk) disable iff (!rst_n || !port_en) (slot_open & ~busy) == '0);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      live |-> (slot_open & ~busy) == '0);
 
   a_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
-      (busy_q & ~busy & ~slot_done) == '0);
+      live |-> (busy_q & ~busy & ~slot_done) == '0);
 
   // AXI master handshakes. Only a reset may drop a valid that was not taken.
   a_ar_stable :

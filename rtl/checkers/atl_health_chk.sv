@@ -43,13 +43,16 @@ module atl_health_chk #(
   default clocking cb @(posedge clk);
   endclocking
 
+  // The disable condition is not sampled, so an attempt started at the last
+  // reset edge can run on after the reset. Properties over more than one cycle
+  // therefore also take the sampled rst_n in their antecedent.
   default disable iff (!rst_n || !reset_seen);
 
   // Command handshake
   a_cmd_done :
-  assert property (cmd_valid |=> cmd_done);
+  assert property (rst_n && cmd_valid |=> cmd_done);
   a_cmd_done_only :
-  assert property (!cmd_valid |=> !cmd_done);
+  assert property (rst_n && !cmd_valid |=> !cmd_done);
   a_refused_with_done :
   assert property (cmd_refused |-> cmd_done);
 
@@ -63,7 +66,7 @@ module atl_health_chk #(
 
   // Marker handshake holds until taken
   a_marker_stable :
-  assert property (marker_valid && !marker_ready |=> marker_valid && $stable(
+  assert property (rst_n && marker_valid && !marker_ready |=> marker_valid && $stable(
       marker_dest
   ) && $stable(
       marker_num
@@ -93,7 +96,7 @@ module atl_health_chk #(
   a_drop_after_answer :
   assert property (drain_dropped |-> $past(answer_valid) && !$past(|answer_taken));
   a_drop_for_answer :
-  assert property (answer_valid && !(|answer_taken) |=> drain_dropped);
+  assert property (rst_n && answer_valid && !(|answer_taken) |=> drain_dropped);
 
   // Every lookup answer is the state that its destination has in the cycle
   // the answer is seen. A client can present an unknown destination while it
@@ -111,9 +114,10 @@ module atl_health_chk #(
     a_lookup_current :
     assert property (!$isunknown(presented) |-> lookup_state[p] == dest_state[presented]);
 
-    // Answers that differ from the state the destination had when presented
+    // Answers that differ from the state the destination had when presented,
+    // out of reset in both cycles
     c_lookup_forwarded :
-    cover property (lookup_state[p] != state_presented);
+    cover property ($past(rst_n) && (lookup_state[p] != state_presented));
   end
 
   // Coverage

@@ -111,6 +111,9 @@ module atl_ingress_chk #(
   default clocking cb @(posedge clk);
   endclocking
 
+  // The disable condition is not sampled, so an attempt started at the last
+  // reset edge can run on after the reset. Properties and cover points over
+  // more than one cycle therefore repeat it, sampled, in their antecedent.
   default disable iff (!rst_n || !port_en);
 
   function automatic logic down(input dest_state_e state);
@@ -148,11 +151,11 @@ module atl_ingress_chk #(
 
   // AXI handshakes
   a_ar_stable :
-  assert property (arvalid && !arready |=> arvalid && $stable(ar_payload));
+  assert property (rst_n && port_en && arvalid && !arready |=> arvalid && $stable(ar_payload));
   a_aw_stable :
-  assert property (awvalid && !awready |=> awvalid && $stable(aw_payload));
+  assert property (rst_n && port_en && awvalid && !awready |=> awvalid && $stable(aw_payload));
   a_w_stable :
-  assert property (wvalid && !wready |=> wvalid && $stable(w_payload));
+  assert property (rst_n && port_en && wvalid && !wready |=> wvalid && $stable(w_payload));
 
   a_w_count :
   assert property (w_take |-> (wlast == (w_beat == w_len)));
@@ -209,8 +212,6 @@ module atl_ingress_chk #(
   assert property (append_reserve |-> rsv_count > RSV_W'(append_len));
   a_rsv_no_wrap :
   assert property ((rsv_next >= 0) && (rsv_next <= int'(NUM_SLOTS)));
-  // The antecedent keeps a start in reset out, which not every simulator
-  // leaves to the disable condition
   a_rsv_next :
   assert property (rst_n && port_en |=> int'(rsv_count) == $past(rsv_next));
 
@@ -246,10 +247,10 @@ module atl_ingress_chk #(
 
   // Cover points
   c_reads_back_to_back :
-  cover property (hdr_valid && (hdr_mtype == MSG_RD_REQ) ##1
+  cover property (rst_n && port_en && hdr_valid && (hdr_mtype == MSG_RD_REQ) ##1
       hdr_valid && (hdr_mtype == MSG_RD_REQ));
   c_write_beats_back_to_back :
-  cover property (data_valid && data_sop ##1 data_valid && !data_sop);
+  cover property (rst_n && port_en && data_valid && data_sop ##1 data_valid && !data_sop);
   c_head_abort :
   cover property (req_valid && req_abort);
   c_discard_without_send :
@@ -261,9 +262,8 @@ module atl_ingress_chk #(
   c_w_with_aw_burst :
   cover property (w_take && !w_open && (w_len != '0));
   c_s4_state_change_while_held :
-  cover property (s4_valid && !append_valid ##1 s4_valid && !s4_loaded_q && (s4_state != $past(
-      s4_state
-  )));
+  cover property (rst_n && port_en && s4_valid && !append_valid ##1
+      s4_valid && !s4_loaded_q && (s4_state != $past(s4_state)));
   c_head_fails_on_arrival :
   cover property (head_loaded_q && head_link && head_down);
   c_rsv_return_at_zero :

@@ -311,17 +311,23 @@ module atl_ort_chk #(
   a_log_steal_after_limit :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
                    log_steal |-> head_wait_q == HEAD_WAIT_W'(LOG_WAIT_LIMIT));
+  // The checks over two cycles also take the sampled rst_n, because the
+  // disable condition is not sampled and an attempt started at the last reset
+  // edge would otherwise be judged after the reset.
   a_log_steal_single :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) log_steal |=> !log_steal);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   rst_n && log_steal |=> !log_steal);
 
   c_log_steal :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) log_steal);
 
   a_log_record :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-                   log_read_en |=> log_valid && log_tag == atl_pkg::TAG_W'($past(log_read_tag)));
+                   rst_n && log_read_en |=>
+                   log_valid && log_tag == atl_pkg::TAG_W'($past(log_read_tag)));
   a_log_record_only :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !log_read_en |=> !log_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+                   rst_n && !log_read_en |=> !log_valid);
 
   // A queued tag is never handed out before its context has been read
   a_log_queued_not_offered :

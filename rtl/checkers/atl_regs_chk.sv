@@ -54,13 +54,16 @@ module atl_regs_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       apb_psel && apb_penable && apb_pready && apb_pslverr && !apb_pwrite |-> apb_prdata == '0);
 
-  // Registered response
+  // Registered response. Checks over two cycles also take the sampled rst_n or
+  // port_en, because both rise at the last reset edge itself and the disable
+  // condition is not sampled.
   a_wait_before_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
       apb_pready |-> $past(apb_psel && apb_penable && !apb_pready));
 
   a_ready_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n || !port_en) apb_pready |=> !apb_pready);
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      rst_n && apb_pready |=> !apb_pready);
 
   // A write decoded while port_en is low is undone by the reset that follows
   a_write_once :
@@ -82,7 +85,7 @@ module atl_regs_chk #(
   // Table request
   a_tbl_held_until_ack :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
-      tbl_req_valid && !tbl_ack
+      rst_n && tbl_req_valid && !tbl_ack
       |=> tbl_req_valid && $stable(
       tbl_req_write
   ) && $stable(
@@ -95,12 +98,12 @@ module atl_regs_chk #(
 
   a_tbl_drops_after_ack :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
-      tbl_req_valid && tbl_ack |=> !tbl_req_valid);
+      rst_n && tbl_req_valid && tbl_ack |=> !tbl_req_valid);
 
   // Health command
   a_cmd_one_cycle :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
-      hcmd_cmd_valid |=> !hcmd_cmd_valid);
+      rst_n && hcmd_cmd_valid |=> !hcmd_cmd_valid);
 
   a_cmd_busy_with_valid :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en) hcmd_cmd_valid |-> cmd_busy);

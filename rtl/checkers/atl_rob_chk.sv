@@ -628,7 +628,7 @@ module atl_rob_chk #(
 
   a_ret_due :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
-      owed_q[ret_token] && !ret_out_valid |=> ret_out_valid);
+      rst_n && owed_q[ret_token] && !ret_out_valid |=> ret_out_valid);
 
   // Bounded progress
   a_gap_r :
@@ -717,19 +717,19 @@ module atl_rob_chk #(
 
   a_rsv_return_due :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
-      r_release |-> ##RELEASE_DELAY rsv_return);
+      rst_n && r_release |-> ##RELEASE_DELAY rsv_return);
 
   a_local_return_owed :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en) !local_return_wrong);
 
   a_local_return_rd :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
-      done_local[0] |=>
+      rst_n && done_local[0] |=>
       local_return_valid[0] && local_return_index[0] == $past(done_index[0]));
 
   a_local_return_wr :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en)
-      done_local[1] |=>
+      rst_n && done_local[1] |=>
       local_return_valid[1] && local_return_index[1] == $past(done_index[1]));
 
   // Slot free list

@@ -65,7 +65,7 @@ module atl_rsp_match_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) claim && open_q |-> cpl_valid);
 
   c_back_to_back_claims :
-  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) claim ##1 claim);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) rst_n && claim ##1 claim);
 
 endmodule
 

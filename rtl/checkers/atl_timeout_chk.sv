@@ -63,6 +63,9 @@ module atl_timeout_chk #(
   default clocking cb @(posedge clk);
   endclocking
 
+  // The disable condition is not sampled, so an attempt started at the last
+  // reset edge can run on after the reset. Properties over more than one cycle
+  // therefore also take the sampled rst_n in their antecedent.
   default disable iff (!rst_n || !reset_seen);
 
   // Tag state of the last two cycles
@@ -142,7 +145,7 @@ module atl_timeout_chk #(
 
   // An allocation into the word being judged gets no mark from the old entry
   a_judge_alloc_unmarked :
-  assert property (alloc_valid && read_valid && (alloc_tag[TAG_W-1:3] == read_word) |=>
+  assert property (rst_n && alloc_valid && read_valid && (alloc_tag[TAG_W-1:3] == read_word) |=>
       !expired_set[$past(alloc_tag)] && !walk_set_any[$past(alloc_tag)]);
 
   // Every live entry is judged by the entry its own allocation wrote,
@@ -158,7 +161,7 @@ module atl_timeout_chk #(
   end
 
   a_sweep_sees_alloc :
-  assert property (ram_rd_en && alloc_valid && (alloc_tag[TAG_W-1:3] == sweep_word) |=>
+  assert property (rst_n && ram_rd_en && alloc_valid && (alloc_tag[TAG_W-1:3] == sweep_word) |=>
       read_valid && (read_word == $past(sweep_word)));
 
   // Timer RAM write port moves only to write
