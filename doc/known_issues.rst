@@ -84,10 +84,12 @@ Weaknesses
    * - Reorder buffer busy term
      - ``pwr.rob_busy`` leaves out the two-cycle delay line of returned read slots and the local token return flops. A return in flight therefore does not hold off ``lp_req``. It reaches the ingress within two cycles, far below any IDLE_CYCLES that lets a request finish, and nothing is allocated while ``lp_req`` is high anyway.
    * - Assertions that start in reset
-     - The default simulator does not disable an assertion attempt that started in a cycle in which its disable condition was true, once that condition is false again at the end. Properties with ``|=>`` and ``$past`` must therefore keep such a start out in their antecedent, as ``a_rsv_next`` in the ingress checker does.
+     - The default simulator does not disable an assertion attempt that started in a cycle in which its disable condition was true, once that condition is false again, and Verilator does. Every property and cover point over more than one cycle therefore repeats its reset terms, sampled, in its antecedent, and ``test_reset_short`` places resets of one to three cycles against every kind of event. A new property that leaves the terms out is caught only where one of those resets falls in its start cycle, and only on the default simulator.
    * - Health lookups of an unknown destination
      - A request to a map entry that was never written carries an unknown destination into the lookups in four-state simulation. The ingress masks it, because such a request fails DECODE, and the health checker skips the cycles in which the presented destination is unknown.
    * - Turns of reads and writes
      - The interface specification leaves the order between a read and a write free and says only that the two queues take turns. No top-level test checks the turns, because the ports do not show when a staged write is ready. The storm test checks each channel's own order and prints how many groups of requests fit no single order across both.
    * - Scope of the storms
      - A storm has no reset, no low power, no change of the address map or of a class, and no failure by strikes, because its held responses are too few per destination to reach FAIL_THRESHOLD. Those are tested by their own directed tests. Only SEED 1 runs in ``make test``.
+   * - Reference model and the allocation cycle
+     - The reference model judges a request against its destination's state when the request arrives, not in its allocation cycle. The tests that place a state change within a few cycles of a request (``test_fail_sweep``, ``test_power_returns``, ``test_storm``) work out the allocation cycle from the cycle counts of the interface specification themselves.
