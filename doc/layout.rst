@@ -187,7 +187,8 @@ The figures come from the layouts of each unit on the netlists of one
 ``make synth`` run, each laid out with ``make layout_<build>_<unit>`` and
 read with ``make pnr_table``. ``make pnr`` itself was not run as one
 command. Slacks are the worst end at each corner after extraction, in ps.
-All 17 layouts pass at full size. The crossing check passed in both builds,
+All 17 layouts in the table pass at full size, one of them under two
+stricter shares (see below). The crossing check passed in both builds,
 on 8,169 crossings of the requester build and 9,892 of the bridge build.
 
 .. csv-table:: Unit layouts at full size (``make layout_<build>_<unit>``, ``make pnr_table``)
@@ -216,11 +217,25 @@ The splits were set from the crossings of the same ``make synth`` run, and
 where a layout missed on a crossing's share, both units of that crossing
 were laid out again with the new share. The requester build's reorder
 buffer in the table was laid out while ``ret.tag`` had 30% and
-``alloc.append_token`` 80% on the driver's side, shares that give the
-buffer less time on both ports than the constraint file gives. A layout
-with the shares of the file missed by 25.9 ps of setup at a data macro and
-72.2 ps of hold inside the unit at WC. The crossing check takes each
+``alloc.append_token`` 80% on the driver's side. Those shares give the
+buffer less time on both ports than the constraint file gives, and its
+neighbours were laid out with the file's shares, so each of the two
+crossings keeps 5% of the period spare. The crossing check takes each
 unit's own port delays, so it covers the mix.
+
+Laid out with the constraint file as it stands (``make
+layout_requester_atl_rob``), the requester build's reorder buffer misses
+at WC by 25.9 ps of setup at a data macro's write data and by 72.2 ps of
+hold from the input ``cpl_lane1.code`` to a completion code register. The
+hold miss comes from the clock tree, which reaches that register about
+500 ps after the clock pin at WC, while the port's virtual clock has one
+latency of 272 ps for both corners (see Port clock latency across corners
+in the known-issues list). A second layout with repair aiming 20 ps past
+in setup and 80 ps past in hold (``HOLD_SLACK_MARGIN_atl_rob=80
+SETUP_SLACK_MARGIN_atl_rob=20`` on the command line) met setup with
+22.0 ps to spare but still missed hold at WC by 31.3 ps, after adding
+68,700 hold buffers. With the configuration and the constraint file as
+they stand, 16 of the 17 units therefore pass.
 
 The reduced-size targets (``make synth_reduced_<build>_<unit>``, ``make
 layout_reduced_<build>_<unit>``, ``make equiv_reduced_<build>_<unit>``) stay
