@@ -207,7 +207,15 @@ We do not copy the lists. The model gives every append the next sequence number 
    * - ``a_ret_owed``
      - Return-done to the table names a link token whose response AXI has taken, once.
    * - ``a_local_free``, ``a_rsv``
-     - Every local token and every reserved read slot comes back to the ingress exactly once on the return ports, a local token one cycle after its response left and a slot two cycles after its beat (both tasks).
+     - Every local token and every reserved read slot comes back to the ingress exactly once on the return ports, a local token one cycle after its response left and a slot two cycles after its beat (every task).
+   * - ``a_rsv_return_released``, ``a_rsv_return_due``
+     - A slot comes back exactly two cycles after an R beat of a link read was taken on AXI, and in no other cycle (every task).
+   * - ``a_local_return_owed``
+     - A returned local token exists and left AXI in the cycle before, and no token comes back on both lanes at once (every task).
+   * - ``a_local_return_rd``, ``a_local_return_wr``
+     - In the cycle after the last R beat (or the B) of a local token was taken, the read lane (or the write lane) returns that token (every task).
+   * - ``a_rsv_capacity``, ``a_local_capacity``
+     - The ingress never counts more free slots or local tokens than exist (every task).
    * - ``a_gap_r``, ``a_gap_b``
      - With R and B ready held high, R never goes more than 9 cycles in a row (B 7 cycles) without a transfer while the oldest token of some ID on that channel has completed (progress task only). In the checker the count stops while ready is low.
    * - ``a_ret_due``
@@ -240,6 +248,67 @@ The neighbour rules are assumptions here and assertions in the checker (``a_appe
      - The matcher writes the beats of a claimed response before its completion, and an abort has no data.
    * - Error codes are those of the specification, and AXI lengths are at most 4 beats
      - A local read of an unsupported burst returns up to 256 beats, which the proof depth cannot reach.
+
+Credit returns
+~~~~~~~~~~~~~~
+
+The ingress keeps its own count of free read slots and a free bit per local token, and fills both only from the buffer's return ports. The harness keeps them in the same way, and beside them, from the shadow alone, the slots still owed (beats reserved and not yet taken on R, and beats taken in the last two cycles) and the local tokens whose response left AXI in the last cycle. A slot is due two cycles after its R beat was taken, because it passes through the slot free-list RAM first. A local token is due in the cycle after its last R beat or its B was taken, on the lane of its channel.
+
+The first R beat of a link read is taken at step 13 at the earliest, so neither ``rob_safety`` (11 cycles) nor ``rob_progress`` (14 cycles) sees a slot come back. The task ``rob_returns`` checks the credit properties to 17 cycles. It builds the safety task's harness with link tags 0 and 1 only, and keeps reset, ``port_en`` and all five completion sources free. It leaves out the order, content and list properties. The credit properties still lean on the order, because the shadow takes the token on R to be the one that the order says comes next, and ``rob_safety`` proves that order to 11 cycles only. With 4 link tags, step 15 alone took 12 minutes. With the order properties, step 14 took seven times as long as without them.
+
+The task ``rob_reach`` runs the same harness to the same depth in cover mode (``smtbmc`` with Yices) and fails unless every cover below is reached. Depth 17 (steps 0 to 16) is the least that reaches them all.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover
+     - Reached
+     - Step
+   * - ``c_local_return``
+     - A local token comes back
+     - 11
+   * - ``c_local_reused``
+     - A local token is appended again after a return
+     - 12
+   * - ``c_ret_done``
+     - Return-done goes to the table
+     - 12
+   * - ``c_r_link_beat``
+     - An R beat of a link read is taken on AXI
+     - 13
+   * - ``c_rsv_return``
+     - A slot comes back
+     - 15
+   * - ``c_slot_reused``
+     - A read reserves a slot that has come back (the slots reserved since reset pass 4)
+     - 16
+
+Each credit property can fail. We applied one-line faults to a copy of ``atl_rob`` and ran ``rob_returns`` on it. Where another property failed first, we also ran the copy with the capacity properties alone. The step is the last cycle of the counterexample, counted from 0. With one local token the index plus one names a token that does not exist, so we also ran that fault with the harness at 16 tags (two local tokens), where it names the other one. The unchanged RTL at 16 tags passed the same task to 14 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Property that failed
+     - Step
+   * - Slot returned from the first flop of the delay line, one cycle early
+     - ``a_rsv_return_released``
+     - 14
+   * - ``RELEASE_DELAY`` set to 3, one cycle late
+     - ``a_rsv_return_due``
+     - 15
+   * - Slot returned from both flops of the delay line, twice
+     - ``a_rsv_return_released``, and ``a_rsv_capacity`` alone
+     - 14, 16
+   * - The read lane's return flop loads only on a done, so its token comes back again in every later cycle
+     - ``a_local_return_owed``
+     - 14
+   * - The read lane's token also returned on the write lane, twice in one cycle
+     - ``a_local_return_owed``, and ``a_local_capacity`` alone
+     - 13, 14
+   * - The read lane's index plus one
+     - ``a_local_return_owed`` and ``a_local_return_rd``, at 8 and at 16 tags
+     - 13
 
 Completer
 ---------
@@ -448,7 +517,7 @@ The task ``gated_bank_gates`` is an unbounded proof with ``abc pdr``. We applied
 Results
 -------
 
-``make formal`` runs the twelve tasks as separate make targets, so ``make -j2 formal`` runs two at a time. A bounded proof (``abc bmc3``) checks every property in every cycle from reset up to its depth and says nothing past it. The times are wall-clock times of one ``make -j2 formal`` run on the shared machine.
+``make formal`` runs the fourteen tasks as separate make targets, so ``make -j2 formal`` runs two at a time. A bounded proof (``abc bmc3``) checks every property in every cycle from reset up to its depth and says nothing past it. The times are wall-clock times of one ``make -j2 formal`` run on the shared machine.
 
 .. list-table::
    :header-rows: 1
@@ -462,42 +531,52 @@ Results
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 54 s
+     - 25 s
    * - ``ort_progress``
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 71 s
+     - 19 s
    * - ``rob_safety``
      - ``abc bmc3``
      - 11 cycles
      - no failure up to depth
-     - 203 s
+     - 66 s
    * - ``rob_progress``
      - ``abc bmc3``
      - 14 cycles
      - no failure up to depth
-     - 22 s
+     - 10 s
+   * - ``rob_returns``
+     - ``abc bmc3``
+     - 17 cycles
+     - no failure up to depth
+     - 95 s
+   * - ``rob_reach``
+     - ``smtbmc`` Yices, cover
+     - 17 cycles
+     - every cover reached
+     - 14 s
    * - ``completer_drain``
      - ``abc bmc3``
      - 10 cycles
      - no failure up to depth
-     - 58 s
+     - 23 s
    * - ``gated_bank_gates``
      - ``abc pdr``
      - unbounded
      - proved
-     - 8 s
+     - 4 s
    * - ``rob_gates``
      - ``abc pdr``
      - unbounded
      - proved
-     - 6 s
+     - 5 s
    * - ``timeout_gates``
      - ``abc pdr``
      - unbounded
      - proved
-     - 3 s
+     - 2 s
    * - ``health_gates``
      - ``abc pdr``
      - unbounded
@@ -507,7 +586,7 @@ Results
      - ``abc pdr``
      - unbounded
      - proved
-     - 1 s
+     - under 1 s
    * - ``completer_timer_gates``
      - ``abc pdr``
      - unbounded
@@ -519,9 +598,9 @@ Results
      - proved
      - under 1 s
 
-The whole ``make -j2 formal`` took 224 s, with ``rob_safety`` started first and the other tasks beside it. ``gated_bank_gates`` was added later, and its time is from a run of the nine targets of that time one at a time (``make formal`` without ``-j``), in which the other tasks also passed. The six gate proofs replaced three earlier ones later still, and their times are from one ``make -j2`` run of their six targets (``make formal_rob_gates formal_timeout_gates formal_health_gates formal_completer_gates formal_completer_timer_gates formal_ort_gates``), which took 9 s in all.  Run alone (``make formal_rob_safety``), ``rob_safety`` took 149 s before the reorder buffer's token reads were split into their tag and local parts, and 66 s after, on a shared machine. The bounded depths are what fits the budget of about 5 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. No array read of the reorder buffer can pass the end of its array.
+The whole ``make -j2 formal`` took 138 s, with ``rob_safety`` and ``rob_returns`` started first and the other tasks beside them. Run alone, ``rob_safety`` took 149 s before the reorder buffer's token reads were split into their tag and local parts, and 66 s after, and ``rob_returns`` took 108 s (``make formal_rob_returns``), on a shared machine. The bounded depths are what fits the budget of about 5 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. No array read of the reorder buffer can pass the end of its array.
 
-We tried to make ``rob_safety`` unbounded before settling on a bounded check, on a first version of the present harness that used IDs 0 and 1. ``abc pdr`` had not finished after 8 minutes, with several properties still timing out in its frames. k-induction (``smtbmc`` with Yices, induction length 4) failed its induction step on ``a_ret_owed`` and ``a_ready_head_done``, from states that cannot be reached from reset. Closing it needs invariants that tie the next-pointer RAMs, the walk and park registers, the ready queues and both output queues to the shadow, and we have not written them. A deeper bounded check does not fit either. ``smtbmc`` with Yices had not finished step 9 after 4 minutes, and with ``abc bmc3`` step 10 of ``rob_safety`` alone took 144 s in the run above. ``rob_progress`` is cheaper (its step 13 took 3 s), and we have not run it deeper than 14 cycles.
+We tried to make ``rob_safety`` unbounded before settling on a bounded check, on a first version of the present harness that used IDs 0 and 1. ``abc pdr`` had not finished after 8 minutes, with several properties still timing out in its frames. k-induction (``smtbmc`` with Yices, induction length 4) failed its induction step on ``a_ret_owed`` and ``a_ready_head_done``, from states that cannot be reached from reset. Closing it needs invariants that tie the next-pointer RAMs, the walk and park registers, the ready queues and both output queues to the shadow, and we have not written them. A deeper bounded check does not fit either. ``smtbmc`` with Yices had not finished step 9 after 4 minutes, and with ``abc bmc3`` step 10 of ``rob_safety`` alone took 60 s in the run above, nearly five times step 9. ``rob_progress`` is cheaper (its step 13 took 4 s), and we have not run it deeper than 14 cycles.
 
 Each new property can fail. We applied one-line faults to a copy of the RTL and ran the task on it. The step is the last cycle of the counterexample, counted from 0.
 
@@ -555,7 +634,7 @@ In the head fault a completion behind the head of an ID pushes that head into th
 Limits
 ------
 
-The reorder-buffer and completer tasks are bounded, so they show nothing about traces longer than their depth (11, 14 and 10 cycles from reset). At those depths the reorder buffer returns its first responses on each channel, and a drain answer can already meet an owed request of its source (the fault above failed at step 6). A second walk along one ID is not reached by the order properties, and neither is a per-token bound on the wait for a response, so starvation of one ID by others is not covered. The ready-set property reaches further, because it fails as soon as a ready bit is set early. The reorder-buffer proofs use 4 link tags and IDs 1 and 2 only, so the lists together never hold more than 5 tokens, and the third and fourth IDs of the arbiter are never ready. That every slot is eventually freed is not proved either, only that it is freed at most once and never early. The data and attributes of the completer's responses are not checked beyond their type, tag and source. The unit proofs run at the sizes given above, where each gated unit has a single group, and the gate proofs check the group decode at two or three groups. They prove that a write never meets a shut gate, not that the right entry is written.
+The reorder-buffer and completer tasks are bounded, so they show nothing about traces longer than their depth (11, 14, 17 and 10 cycles from reset). At those depths the reorder buffer returns its first responses on each channel and its first slot and local token, and a drain answer can already meet an owed request of its source (the fault above failed at step 6). A second walk along one ID is not reached by the order properties, and neither is a per-token bound on the wait for a response, so starvation of one ID by others is not covered. The ready-set property reaches further, because it fails as soon as a ready bit is set early. The reorder-buffer proofs use 4 link tags (2 in ``rob_returns``) and IDs 1 and 2 only, so the lists together never hold more than 5 tokens, and the third and fourth IDs of the arbiter are never ready. A slot or local token comes back exactly when it is due after its beat or response was taken on AXI, but that every reserved beat is eventually taken is not proved, so neither is that every slot is eventually freed. Within its depth ``rob_returns`` sees one slot come back and be reserved again, and one local token, not a long run of reuse. The data and attributes of the completer's responses are not checked beyond their type, tag and source. The unit proofs run at the sizes given above, where each gated unit has a single group, and the gate proofs check the group decode at two or three groups. They prove that a write never meets a shut gate, not that the right entry is written.
 
 Simulation
 ----------
@@ -576,10 +655,10 @@ The table below lists the runs of the targets that bind these checkers, with ``J
      - Tests passed
    * - ``make test_unit_rob``
      - project simulator (``tools/``)
-     - 20 of 20
+     - 29 of 29
    * - ``make test_unit_rob SIM=verilator``
      - Verilator
-     - 20 of 20
+     - 29 of 29
    * - ``make test_unit_completer``
      - project simulator
      - 9 of 9
@@ -593,7 +672,9 @@ The table below lists the runs of the targets that bind these checkers, with ``J
      - Verilator
      - 7 of 7
 
-The requester build binds the reorder-buffer checker as well, and its top-level targets were not run with the new properties. ``a_ready_head_done`` was added to the checker after the other rows were run, so only the two ``test_unit_rob`` rows include it. Every row was run before the output registers and ``port_en`` were added. The reorder-buffer bench now has 22 tests and the completer bench 12, and their runs on the present RTL are not recorded on this page.
+The requester build binds the reorder-buffer checker as well, and its top-level targets were not run with the new properties. The two ``test_unit_rob`` rows were run on the present RTL, one target at a time, with every property of the checker including the credit properties below. The other rows were run before the output registers and ``port_en`` were added, and without ``a_ready_head_done`` or the credit properties. The completer bench now has 12 tests, and its runs on the present RTL are not recorded on this page.
+
+In the checker the credit properties (``a_rsv``, ``a_local_free``, ``a_rsv_capacity``, ``a_local_capacity``) take the R beats and responses from AXI and keep the counts from the return ports, as the harness does, and not from the buffer's own release and done strobes. The slot delay is fixed at 2 there, so a change of ``RELEASE_DELAY`` in the buffer fires them. ``a_rsv_return_due`` and the lane properties ``a_local_return_rd`` and ``a_local_return_wr`` keep their existing form, which starts from the buffer's release and done strobes. We ran ``make test_unit_rob`` on two faulty copies. With ``RELEASE_DELAY`` set to 3, every test passed in the bench's own model, but ``a_rsv`` fired and the target failed. With the slot returned from the first flop of the delay line, the bench's model failed 23 of 29 tests, and the checker printed no failure in that run.
 
 The first bound we set for ``a_gap_r`` was 6 cycles, the same as for B, and it fired in the unit tests on the first read of every test. A read needs two more cycles through the beat stages and the output queue, so the bound was 8 for R. The output registers add one cycle to each channel, so the bounds are now 9 for R and 7 for B, in the harness and in the checker alike. The two fault runs in simulation were made before the output registers were added. With the walk fault above applied to a copy, the unit tests failed 13 of 20, with the checker firing in every failed test. With the head fault applied to a copy, ``make test_unit_rob SIM=verilator`` failed its first test when ``a_ready_head_done`` fired at 39 ns. Verilator stops at the first failed assertion, so the other 19 tests did not run.
 

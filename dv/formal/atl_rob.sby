@@ -1,6 +1,8 @@
 [tasks]
 safety
 progress
+returns
+reach
 
 [options]
 vcd_sim on
@@ -8,14 +10,22 @@ safety: mode bmc
 safety: depth 11
 progress: mode bmc
 progress: depth 14
+returns: mode bmc
+returns: depth 17
+reach: mode cover
+reach: depth 17
 
 [engines]
 safety: abc bmc3
 progress: abc bmc3
+returns: abc bmc3
+reach: smtbmc yices
 
 [script]
 safety: read_slang -D SYNTHESIS -f rob_files.f --top atl_rob_formal
 progress: read_slang -D SYNTHESIS -D ATL_FORMAL_PROGRESS -f rob_files.f --top atl_rob_formal
+returns: read_slang -D SYNTHESIS -D ATL_FORMAL_RETURNS -G LINK_TAGS=2 -f rob_files.f --top atl_rob_formal
+reach: read_slang -D SYNTHESIS -D ATL_FORMAL_RETURNS -G LINK_TAGS=2 -f rob_files.f --top atl_rob_formal
 prep -top atl_rob_formal
 flatten
 memory_map -formal

@@ -339,6 +339,57 @@ module atl_rob_formal #(
     end
   end
 
+  // Local tokens finished on AXI in the last cycle, per channel, and the free
+  // local tokens counted from appends and returns
+  localparam int unsigned LOCAL_COUNT_W = $clog2(NUM_LOCAL + 1) + 1;
+
+  logic [1:0]               local_done;
+  logic [1:0][LOCAL_W-1:0]  local_done_index;
+  logic [1:0]               local_done_q;
+  logic [1:0][LOCAL_W-1:0]  local_done_index_q;
+  logic [LOCAL_COUNT_W-1:0] local_count_q;
+  logic [LOCAL_COUNT_W-1:0] local_given;
+  logic [NUM_LOCAL-1:0]     local_lane_hit[2];
+  logic                     local_unowed;
+
+  assign local_done[0] = r_finish && r_token >= TOKEN_W'(NUM_TAGS);
+  assign local_done[1] = b_accept && b_token >= TOKEN_W'(NUM_TAGS);
+  assign local_done_index[0] = LOCAL_W'(r_token - TOKEN_W'(NUM_TAGS));
+  assign local_done_index[1] = LOCAL_W'(b_token - TOKEN_W'(NUM_TAGS));
+  assign local_given = LOCAL_COUNT_W'(alloc.local_return_valid[0]) +
+                       LOCAL_COUNT_W'(alloc.local_return_valid[1]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      local_done_q  <= '0;
+      local_count_q <= LOCAL_COUNT_W'(NUM_LOCAL);
+    end else begin
+      local_done_q  <= local_done;
+      local_count_q <= local_count_q + local_given - LOCAL_COUNT_W'(local_take != '0);
+    end
+    local_done_index_q <= local_done_index;
+  end
+
+  // A return names a token in range that finished in the last cycle, and no
+  // token comes back on both lanes
+  always_comb begin
+    local_unowed = 1'b0;
+    for (int k = 0; k < 2; k++) begin
+      local_lane_hit[k] = '0;
+      if (alloc.local_return_valid[k]) begin
+        if (32'(alloc.local_return_index[k]) >= NUM_LOCAL) begin
+          local_unowed = 1'b1;
+        end else begin
+          local_lane_hit[k][alloc.local_return_index[k]] = 1'b1;
+        end
+      end
+    end
+    if (((local_lane_hit[0] | local_lane_hit[1]) & ~local_finished_q) != '0 ||
+        (local_lane_hit[0] & local_lane_hit[1]) != '0) begin
+      local_unowed = 1'b1;
+    end
+  end
+
   // Interface rules of the neighbours
   //
   // Ingress appends a tag only after the table has seen its return-done, and a local
@@ -482,11 +533,13 @@ module atl_rob_formal #(
   always @(posedge clk) begin
     if (rst_n && started_q) begin
 `ifndef ATL_FORMAL_PROGRESS
+`ifndef ATL_FORMAL_RETURNS
       // Ready set and committed walk candidates against the shadow
       a_ready_head_done : assert ((u_rob.g_list[0].u_list.ready_q & ~head_completed[0]) == '0 &&
                                   (u_rob.g_list[1].u_list.ready_q & ~head_completed[1]) == '0);
       a_sure_done : assert (sure_not_done == '0);
       a_take_done : assert (taken_not_done == '0);
+`endif
 `endif
 
 `ifdef ATL_FORMAL_PROGRESS
@@ -494,6 +547,9 @@ module atl_rob_formal #(
       a_gap_r : assert (gap_q[0] <= GAP_W'(READ_GAP));
       a_gap_b : assert (gap_q[1] <= GAP_W'(WRITE_GAP));
       a_ret_due : assert (!owed_over);
+`elsif ATL_FORMAL_RETURNS
+      // The order properties stay out of this task, because with them it does
+      // not reach its depth in time. The safety task covers them.
 `else
       // Per-ID order, exactly once, and the contents of each response
       if (r_accept) begin
@@ -518,12 +574,52 @@ module atl_rob_formal #(
 `endif
 
       // Every credit comes back exactly once, a slot two cycles after its beat
-      // was taken on R and a local token the cycle after its response. Within
-      // the bounded depths only the progress task sees a return, of a local token.
+      // was taken on R and a local token the cycle after its response. Only the
+      // returns task is deep enough to see a slot come back.
       a_local_free : assert (local_free_q ==
                              ~(live_q[NUM_TOKENS-1:NUM_TAGS] | local_finished_q));
       a_rsv : assert (32'(rsv_count_q) + 32'(rsv_beats_q) + 32'(rsv_taken_q[0]) +
                       32'(rsv_taken_q[1]) == NUM_SLOTS);
+
+      // Each return exactly when it is due, and never more credit than exists
+      a_rsv_return_released : assert (!alloc.rsv_return || rsv_taken_q[1]);
+      a_rsv_return_due : assert (!rsv_taken_q[1] || alloc.rsv_return);
+      a_local_return_owed : assert (!local_unowed);
+      a_local_return_rd : assert (!local_done_q[0] || (alloc.local_return_valid[0] &&
+                                  alloc.local_return_index[0] == local_done_index_q[0]));
+      a_local_return_wr : assert (!local_done_q[1] || (alloc.local_return_valid[1] &&
+                                  alloc.local_return_index[1] == local_done_index_q[1]));
+      a_rsv_capacity : assert (32'(rsv_count_q) <= NUM_SLOTS);
+      a_local_capacity : assert (32'(local_count_q) <= NUM_LOCAL);
+    end
+  end
+
+  // Covers of a link R beat, a slot and a local token coming back, and the
+  // reuse of both. A reservation that takes the total since reset past
+  // NUM_SLOTS must use a returned slot.
+  logic [COUNT_W:0] reserved_total_q;
+  logic             local_returned_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_total_q <= '0;
+      local_returned_q <= 1'b0;
+    end else begin
+      if (32'(reserved_total_q) <= NUM_SLOTS) begin
+        reserved_total_q <= reserved_total_q + (COUNT_W + 1)'(rsv_take);
+      end
+      local_returned_q <= local_returned_q | (alloc.local_return_valid != '0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && started_q) begin
+      c_r_link_beat : cover (rsv_taken);
+      c_rsv_return : cover (alloc.rsv_return);
+      c_local_return : cover (alloc.local_return_valid != '0);
+      c_ret_done : cover (ret.valid);
+      c_slot_reused : cover (32'(reserved_total_q) + 32'(rsv_take) > NUM_SLOTS);
+      c_local_reused : cover (local_returned_q && local_take != '0);
     end
   end
 

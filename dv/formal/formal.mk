@@ -4,7 +4,8 @@
 FORMAL_DIR := $(BUILD)/formal
 
 # The longest task comes first, so that with -j2 the others run beside it
-FORMAL_TASKS := rob_safety ort_safety ort_progress rob_progress completer_drain gated_bank_gates
+FORMAL_TASKS := rob_safety rob_returns ort_safety ort_progress rob_progress rob_reach completer_drain \
+  gated_bank_gates
 GATE_TASKS := rob_gates timeout_gates health_gates completer_gates completer_timer_gates ort_gates
 
 .PHONY: formal formal_gate_mutants $(addprefix formal_,$(FORMAL_TASKS) $(GATE_TASKS))

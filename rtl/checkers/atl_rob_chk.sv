@@ -749,6 +749,90 @@ module atl_rob_chk #(
   a_slot_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || !port_en) 32'(slot_queued) <= 32'(slot_init));
 
+  // Credits as ingress counts them
+  //
+  // These take the R beats and responses from AXI, not the buffer's own release
+  // and done strobes, so a return that comes early, late or twice breaks them.
+  localparam int unsigned LOCAL_CNT_W = $clog2(NUM_LOCAL + 1) + 1;
+
+  // The slot delay is fixed here instead of taken from the bind, so that a
+  // change of the buffer's delay line fires these properties.
+  localparam int unsigned SLOT_RETURN_DELAY = 2;
+
+  logic [         CREDIT_W-1:0] credit_free_q;
+  logic [         CREDIT_W-1:0] credit_unsent_q;
+  logic [SLOT_RETURN_DELAY-1:0] credit_sent_q;
+  logic [       NUM_TOKENS-1:0] credit_reserved_q;
+  logic                         credit_beat;
+  logic [         CREDIT_W-1:0] credit_in_flight;
+  logic [        NUM_LOCAL-1:0] token_free_q;
+  logic [        NUM_LOCAL-1:0] token_left_q;
+  logic [        NUM_LOCAL-1:0] token_left;
+  logic [        NUM_LOCAL-1:0] token_back;
+  logic [      LOCAL_CNT_W-1:0] token_count_q;
+
+  assign credit_beat = r_accept && r_found && credit_reserved_q[r_token];
+
+  always_comb begin
+    credit_in_flight = '0;
+    for (int d = 0; d < SLOT_RETURN_DELAY; d++) begin
+      credit_in_flight += CREDIT_W'(credit_sent_q[d]);
+    end
+    token_left = '0;
+    token_back = '0;
+    if (r_finish && r_token >= TOKEN_W'(NUM_TAGS)) begin
+      token_left[LOCAL_W'(r_token - TOKEN_W'(NUM_TAGS))] = 1'b1;
+    end
+    if (b_accept && b_token >= TOKEN_W'(NUM_TAGS)) begin
+      token_left[LOCAL_W'(b_token - TOKEN_W'(NUM_TAGS))] = 1'b1;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (local_return_valid[k]) begin
+        token_back[local_return_index[k]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      credit_free_q <= CREDIT_W'(NUM_SLOTS);
+      credit_unsent_q <= '0;
+      credit_sent_q <= '0;
+      credit_reserved_q <= '0;
+      token_free_q <= '1;
+      token_left_q <= '0;
+      token_count_q <= LOCAL_CNT_W'(NUM_LOCAL);
+    end else begin
+      credit_free_q <= credit_free_q - rsv_take + CREDIT_W'(rsv_return);
+      credit_unsent_q <= credit_unsent_q + rsv_take - CREDIT_W'(credit_beat);
+      credit_sent_q <= {credit_sent_q[SLOT_RETURN_DELAY-2:0], credit_beat};
+      if (append_valid) begin
+        credit_reserved_q[append_token] <= append_reserve;
+      end
+      token_free_q <= (token_free_q & ~(NUM_LOCAL'(append_local) << append_index)) | token_back;
+      token_left_q <= token_left;
+      token_count_q <= token_count_q + LOCAL_CNT_W'(local_return_valid[0]) +
+                       LOCAL_CNT_W'(local_return_valid[1]) - LOCAL_CNT_W'(append_local);
+    end
+  end
+
+  // Every reserved slot is free at ingress, waiting for its R beat, or on its
+  // way back for SLOT_RETURN_DELAY cycles after the beat
+  a_rsv :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      32'(credit_free_q) + 32'(credit_unsent_q) + 32'(credit_in_flight) == NUM_SLOTS);
+
+  // A local token is free at ingress unless it is live or left AXI in the last cycle
+  a_local_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en)
+      token_free_q == ~(live_q[NUM_TOKENS-1:NUM_TAGS] | token_left_q));
+
+  a_rsv_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) 32'(credit_free_q) <= NUM_SLOTS);
+
+  a_local_capacity :
+  assert property (@(posedge clk) disable iff (!rst_n || !port_en) 32'(token_count_q) <= NUM_LOCAL);
+
 endmodule
 
 bind atl_rob atl_rob_chk #(
