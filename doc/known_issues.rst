@@ -46,7 +46,7 @@ Weaknesses
    * - Free-tag count after a drain
      - TAG_COUNT's free count lags the release of a large drain by a few hundred cycles while the release queue pushes tags into the free list.
    * - Formal proofs of the reorder buffer and the completer
-     - ``rob_safety`` and ``rob_progress`` are bounded at 11 and 14 cycles and ``completer_drain`` at 10. Within its depth ``rob_safety`` takes no R beat on AXI, and neither task reaches a returned read slot, so a slot returned a cycle early passes both proofs and is caught only by the unit test and the buffer's checker. abc pdr did not finish and k-induction failed its induction step for lack of invariants over the lists, the walk and the output queues. The reorder-buffer harness uses 4 link tags and IDs 1 and 2 only. That every completer slot is eventually freed, and that one ID cannot starve another in the reorder buffer, are not proved.
+     - ``rob_safety``, ``rob_progress`` and ``rob_returns`` are bounded at 11, 14 and 17 cycles and ``completer_drain`` at 10. ``rob_returns``, with 2 link tags and without the order properties, proves that every read slot comes back exactly two cycles after its R beat and every local token in the cycle after its response, never when it is not owed and never above capacity, and its covers (``rob_reach``) reach a link R beat, a slot return and its reuse, and a local token's return and reuse. The credit checks rely on the order, which ``rob_safety`` proves to 11 cycles only, where no link R beat is taken. abc pdr did not finish and k-induction failed its induction step for lack of invariants over the lists, the walk and the output queues. The harness uses IDs 1 and 2 only. That every reserved beat is eventually taken (so every slot is freed), that every completer slot is eventually freed, and that one ID cannot starve another in the reorder buffer are not proved.
    * - Formal clock-gate checks
      - The gate proofs check, with the latch model of the gate, the write conditions that each harness names for its banks. A write path added to a bank must also be added to its harness, or a write with the gate shut would go unseen, and the proofs do not check that the right entry is written. The reorder buffer's R output queue and R output register are in no unit gate proof. The gated bank proof covers the queue's bank, and the register slice's unit test covers the register at its ports.
    * - Coverage scope
@@ -95,3 +95,5 @@ Weaknesses
      - A storm has no reset, no low power, no change of the address map or of a class, and no failure by strikes, because its held responses are too few per destination to reach FAIL_THRESHOLD. Those are tested by their own directed tests. Only SEED 1 runs in ``make test``.
    * - Reference model and the allocation cycle
      - The reference model judges a request against its destination's state when the request arrives, not in its allocation cycle. The tests that place a state change within a few cycles of a request (``test_fail_sweep``, ``test_power_returns``, ``test_storm``) work out the allocation cycle from the cycle counts of the interface specification themselves.
+   * - Late slot return in the reorder buffer's unit test
+     - A slot returned one cycle late (a release delay of 3 on a copy of the RTL) passes the model checks of all 29 unit tests of the reorder buffer. It is caught by the checker property ``a_rsv``, which fails the unit run, by ``rob_returns`` and by ``test_credits``.
