@@ -159,7 +159,7 @@ A request is supported when it is INCR, has 64 B beats (AxSIZE 6), 1 to 4 beats 
 
 Reads are queued in the order of their AR handshakes. A write waits in a staging queue, in the order of its AW handshake, until its last W beat has been taken, so that a write never holds the requests behind it while its data comes in. One request per cycle moves from the two queues into allocation. When only one queue has a request ready, that request goes. When both have, the two take turns: the one whose queue did not go last goes, and after a reset a read goes first. Requests are then allocated one at a time, in the order in which they left the two queues. Reads therefore keep their AR order and writes their AW order, but the order between a read and a write is free. A read can be allocated after a write whose last W beat was taken after its AR, and a write after a later read, for example when either queue holds a backlog. Where a read and a write meet on one destination, which of them is judged first against a change of its state follows this order (see `When a request is judged`_).
 
-A request to a remote node takes one of 512 link tags, and a read also reserves one of 512 read data slots for each of its beats. A request that completes locally (see `Ordering at AXI`_) takes one of 64 local tokens instead. A request that finds no free tag, not enough free slots or no free local token waits, and every request behind it waits too, whatever it needs. So 512 reads of 64 B can be outstanding at once, but only 128 reads of 256 B, because those hold all 512 slots. Writes reserve no slots.
+A request to a remote node takes one of 512 link tags, and a read also reserves one of 512 read data slots for each of its beats. A request that completes locally (see `Ordering at AXI`_) takes one of 64 local tokens instead. A request that finds no free tag, not enough free slots or no free local token waits, and every request behind it waits too, whatever it needs. So 512 reads of 64 B can be outstanding at once, but only 128 reads of 256 B, because those hold all 512 slots. Writes reserve no slots. How soon a waiting request goes once its slots or its token come back is given in `When a request is judged`_.
 
 Address decode
 ~~~~~~~~~~~~~~
@@ -450,6 +450,23 @@ The cycles at the ports follow from the pipeline, counted with every queue empty
      - 1
 
 For example, a read whose AR is taken in cycle 100 is allocated in cycle 106. A FORCE_FAIL of its destination whose APB access completes in cycle 105 makes the destination FAILED from cycle 106, so the read completes with DEST_FAILED. If the access completes in cycle 106 instead, the read is allocated, reaches the head in cycle 111 and is discarded there with NOT_SENT. Had the access completed in cycle 111 or later, the read would have been sent in cycle 111, seen at the TX port in cycle 112, and aborted by the failure with DEST_ABORT_READ.
+
+A request that waits for read slots or a local token is allocated a fixed number of cycles after the AXI handshake that gives back what it lacks. Every R beat of a read that took a tag gives back one slot in the cycle of its handshake, error beats included. A local completion gives back its token in the cycle of the handshake of its B or of its last R beat. The cycles below hold when the request already waits for allocation in that cycle and nothing else holds it. A read that waits for slots also needs a free tag, room in the request queue and a destination that is neither FAILED nor DRAINING. A local request must stay local, which means that its destination is not re-admitted and, for TAGS_QUARANTINED, that no tag becomes free. Neither is allocated from the rise of ``lp_req`` until ``lp_ack`` has fallen again (see `Low power`_).
+
+.. list-table::
+   :header-rows: 1
+
+   * - From
+     - To
+     - Cycles
+   * - R handshake that brings the free slots up to the beats of a waiting read
+     - allocation of that read
+     - 3
+   * - B or last R handshake of a local completion while every local token is in use
+     - allocation of the local request waiting for a token
+     - 2
+
+A request that has been waiting behind the one that goes is allocated in the next cycle if nothing holds it either. A request that reaches allocation only after the handshake is allocated in the later of the two cycles that this table and the pipeline table above give. For example, with all 512 slots held by reads of 256 B and a 64 B read waiting, an R beat taken in cycle 200 lets the read be allocated in cycle 203. With the request queue empty it is sent in cycle 208 and seen at the TX port in cycle 209. A 256 B read that finds one slot free instead waits for three more R beats and is allocated 3 cycles after the third.
 
 Completer
 ---------

@@ -81,8 +81,6 @@ Weaknesses
      - With both SKID and GATE_CLOCK set, the slice's port register and skid entry share one clock gate. No instance and no unit test build uses that setting, so it is not tested.
    * - Port clock latency across corners
      - The layout's virtual port clock takes one latency from the soonest arrival of the unit's clock tree at the fast corner to the latest at the slow one, because the stock flow times both corners in one mode and ignored separate min and max latencies. Every output fed from flops therefore needs 100 to 200 ps of hold padding at the fast corner, which its side of the crossing must leave room for.
-   * - Wait for returned read slots and local tokens
-     - The interface specification gives the order in which a request waiting for read slots or a local token is allocated, but no bound on how soon after they come back. ``test_credits`` allows 2,000 cycles and saw 6 to 13 cycles from the response that freed them to the waiting request on the link or at AXI.
    * - Reorder buffer busy term
      - ``pwr.rob_busy`` leaves out the two-cycle delay line of returned read slots and the local token return flops. A return in flight therefore does not hold off ``lp_req``. It reaches the ingress within two cycles, far below any IDLE_CYCLES that lets a request finish, and nothing is allocated while ``lp_req`` is high anyway.
    * - Assertions that start in reset
@@ -97,3 +95,5 @@ Weaknesses
      - The reference model judges a request against its destination's state when the request arrives, not in its allocation cycle. The tests that place a state change within a few cycles of a request (``test_fail_sweep``, ``test_power_returns``, ``test_storm``) work out the allocation cycle from the cycle counts of the interface specification themselves.
    * - Late slot return in the reorder buffer's unit test
      - A slot returned one cycle late (a release delay of 3 on a copy of the RTL) passes the model checks of all 29 unit tests of the reorder buffer. It is caught by the checker property ``a_rsv``, which fails the unit run, by ``rob_returns`` and by ``test_credits``.
+   * - Order of local tokens under a timing fault
+     - ``test_local_token_goes_to_the_oldest`` checks which waiting request takes a returned token, not when. A token returned a cycle early or late passes it, and is caught by the exact waits of ``test_local_tokens_at_the_edge`` and by ``atl_credit_chk``.

@@ -500,15 +500,42 @@ Read slots and local tokens
 
 ``make test_credits`` runs ``dv/tb/test_credits.py`` on the requester build and ``make test_credits_bridge`` on the bridge build. The ingress counts the free read slots and local tokens itself and the reorder buffer hands them back from flops, so these tests check the limits of the interface specification's section Requests at AXI exactly at their edges. The bound checker ``atl_credit_chk`` runs beside them and holds the ingress's counts to the buffer's own.
 
+The tests also check how long a request waits once its slots or its token come back, as the specification's section When a request is judged gives it. The testbench records the R handshakes of reads that took a tag and the handshakes that end local completions, and works out from its own count which handshake frees what a waiting request lacks. It adds the wait from that section to the cycles from allocation to the TX port in the same section's pipeline table, and the waiting read must reach the TX port in exactly that cycle. A local request that waits for a token never appears on the link, so we measure the link read queued right behind it, which is allocated one cycle after the local request. When several waiting reads go one after another, only the first finds the request queue empty, so the others are only checked for not leaving before their slots allow.
+
+Inside the block, ``atl_credit_chk`` finds the same moments from the buffer's own counts: the release of the last slot that the read at allocation needs, and the first token back while all 64 are held. The read or the local request must then be allocated in exactly the cycle that the specification gives, and never sooner (``a_slot_wait_on_time``, ``a_slot_wait_not_early``, ``a_token_wait_on_time``, ``a_token_wait_not_early``). A property stops checking a request once a tag, the request queue, the low-power handshake or the destination's state holds it, or a reset comes. The sampled reset is part of each antecedent, so an attempt that starts at the edge where reset ends never matches, whichever way the simulator treats it.
+
+To show that these checks can fail, we planted four faults in the reorder buffer, each in its own copy of the RTL, and ran ``make test_credits`` on every copy. Each run failed, with the tests and properties below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Tests failed at the TX port checks
+     - Properties that fired
+   * - Slot return one cycle later (``RELEASE_DELAY`` of 3)
+     - 4 of 6
+     - ``a_slot_wait_on_time``, and ``a_full_when_idle``, which sees only two stages of the longer release line
+   * - Slot return one cycle sooner (``rsv_return`` from the first stage)
+     - 4 of 6
+     - ``a_slot_wait_not_early``, ``a_slot_wait_on_time``, and ``a_rsv_return_due`` of ``atl_rob_chk``
+   * - Token return one cycle later (one more flop on the return to ingress)
+     - 4 of 6
+     - ``a_token_wait_on_time``, ``a_full_when_idle``, and ``a_local_return_rd`` and ``a_local_return_wr`` of ``atl_rob_chk``
+   * - Token return one cycle sooner (returned in the cycle of the handshake)
+     - 4 of 6
+     - ``a_token_wait_not_early``, ``a_token_wait_on_time``, and ``a_local_return_owed``, ``a_local_return_rd`` and ``a_local_return_wr`` of ``atl_rob_chk``
+
+``test_read_slots_at_the_edge`` and the two reset tests failed with the slot faults, ``test_local_tokens_at_the_edge`` and the reset tests with the token faults, and ``test_random_mix_wraps_credits`` with all four, in its closing probes. We also ran the two late returns once more with the TX port checks taken out of the test. All six tests then passed in cocotb, and each run failed on the simulator's exit status alone, because ``a_slot_wait_on_time`` or ``a_token_wait_on_time`` fired, beside the properties listed above for that fault. Verilator stops at the first failed assertion. With ``SIM=verilator`` the tests pass on the unchanged RTL, the late slot return without port checks stops at ``a_slot_wait_on_time``, and the late token return stops earlier, at ``a_local_return_rd`` of ``atl_rob_chk``.
+
 .. list-table::
    :header-rows: 1
 
    * - Test
      - What it checks
    * - ``test_read_slots_at_the_edge``
-     - 128 reads of 256 B hold all 512 slots and the next read waits. A waiting 256 B read goes only with the fourth returned slot, and requests behind it never pass it. 32 single-beat slots returned back to back let exactly 32 waiting reads go
+     - 128 reads of 256 B hold all 512 slots and the next read waits. A waiting 256 B read goes only with the fourth returned slot, and requests behind it never pass it. 32 single-beat slots returned back to back let exactly 32 waiting reads go. The first read to go after each return leaves in exactly the cycle that the specification's slot wait gives, and none leaves sooner
    * - ``test_local_tokens_at_the_edge``, ``test_local_token_goes_to_the_oldest``
-     - 64 local completions held behind link requests on their IDs, so the 65th local request and every request behind it wait, none fails or is lost, and all complete once and in order. Local completions on R and B meet new local requests in one cycle. A freed token goes to the oldest waiting request
+     - 64 local completions held behind link requests on their IDs, so the 65th local request and every request behind it wait, none fails or is lost, and all complete once and in order. Local completions on R and B meet new local requests in one cycle. A freed token goes to the oldest waiting request, and the link read behind the 65th leaves in the cycle that the token wait of the specification gives
    * - ``test_reset_one_cycle_with_credits_in_use``, ``test_reset_several_cycles_with_credits_in_use``
      - A reset of one and of six cycles with every slot held, tokens in use, R and B held and responses in flight. After it exactly 512 slots and 64 tokens are free again and nothing from before the reset appears
    * - ``test_random_mix_wraps_credits``

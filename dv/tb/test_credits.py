@@ -31,24 +31,32 @@ FAST_WINDOWS = (4, 5, 6, 7)
 SLOW_WINDOW = 8
 INVALID_WINDOW = 100
 
-# The specification does not say when a local token comes back. The block can
-# free one while its completion is still on its way to R or B, so we allow this
-# many local completions that hold no token and are not yet shown.
+# Our count of open local requests is kept from AXI arrivals and completions
+# shown, which need not match the block's own count to the cycle, so we allow
+# this many local completions beyond the tokens.
 RETURN_SLACK = 2
 
 # A quiet stretch this long means the block has taken and sent all it will
 QUIET = 300
 
-# The specification gives no bound on how soon a waiting request is allocated
-# once its slots or its local token come back. We only ask that it goes within
-# this many cycles and log the figure seen.
+# Watchdog for waits that the remote model, the link and R and B set
 PROGRESS_LIMIT = 2000
+
+# Cycles at the ports from the interface specification, section When a request
+# is judged. A read that waits only for slots is allocated SLOT_WAIT cycles after
+# the R handshake that frees its last slot, a local request that waits only for
+# a token TOKEN_WAIT cycles after the last R beat or B that frees one, and a
+# request waiting behind it one cycle later.
+SLOT_WAIT = 3
+TOKEN_WAIT = 2
+NEXT_ALLOCATION = 1
+SEND_AFTER_ALLOCATION = 5
+TX_AFTER_SEND = 1
 
 
 class Credits:
     """Requests with unique addresses, held responses, and our own count of slots and local tokens.
 
-    The specification does not say when a slot or a local token comes back.
     We count a slot as held from its read's allocation until the R beat it
     carries is shown on R, and a local token until its completion is shown on
     R or B, less RETURN_SLACK completions still on their way out. Every link
@@ -85,6 +93,7 @@ class Credits:
         """The block was reset, so every slot and token is free."""
         self.read_beats_sent = 0
         self.read_beats_back = []
+        self.read_beats_taken = []
         self.beats_shown = set()
         self.local_shown = []
         self.local_accepts = []
@@ -151,6 +160,8 @@ class Credits:
                     self.read_beats_back.append(cycle)
                 elif int(dut.s_axi_rlast.value):
                     self.local_shown_first(head, cycle, "R")
+            if head is not None and head.link and int(dut.s_axi_rready.value):
+                self.read_beats_taken.append(cycle)
             if head is not None and not head.link and int(dut.s_axi_rready.value) and int(dut.s_axi_rlast.value):
                 self.local_done.append(cycle)
                 self.local_done_channels.setdefault(cycle, set()).add("R")
@@ -179,6 +190,54 @@ class Credits:
 
     def same_cycle_local_completions(self):
         return sum(1 for channels in self.local_done_channels.values() if len(channels) == 2)
+
+    # Wait after slots and tokens come back
+
+    def freed_at(self, cycles, mark, count):
+        """Cycle of the count-th event after index mark in a list of handshake cycles."""
+        index = mark + count - 1
+        if index >= len(cycles):
+            self.env.fail(f"only {len(cycles) - mark} returns seen, expected {count}")
+            return None
+        return cycles[index]
+
+    def expect_sent_after(self, key, freed, wait, what):
+        """The link request `key` leaves on the TX port exactly `wait` allocation cycles plus the pipeline
+        after the handshake in cycle `freed`."""
+        request = self.request(key)
+        if freed is None or request is None or request.serial not in self.send_cycle:
+            self.env.fail(f"{what}: {self.describe(key)} has no send to measure")
+            return
+        went = self.send_cycle[request.serial]
+        expected = freed + wait + SEND_AFTER_ALLOCATION + TX_AFTER_SEND
+        self.env.log.info("%s: %s at the TX port %d cycles after the handshake that freed what it waited for",
+                          what, self.describe(key), went - freed)
+        if went != expected:
+            self.env.fail(f"{what}: {self.describe(key)} at the TX port in cycle {went}, expected {expected} "
+                          f"from the handshake in cycle {freed}")
+
+    def expect_slot_order(self, keys, mark, what):
+        """64 B reads that each waited for one slot, the k-th freed by the k-th R handshake after mark. The
+        first leaves with the request queue empty, so exactly on time, and none leaves early."""
+        if not keys:
+            return
+        self.expect_sent_after(keys[0], self.freed_at(self.read_beats_taken, mark, 1), SLOT_WAIT, what)
+        late = []
+        for count, key in enumerate(keys[1:], start=2):
+            request = self.request(key)
+            freed = self.freed_at(self.read_beats_taken, mark, count)
+            if freed is None or request is None or request.serial not in self.send_cycle:
+                self.env.fail(f"{what}: {self.describe(key)} has no send to measure")
+                return
+            went = self.send_cycle[request.serial]
+            earliest = freed + SLOT_WAIT + SEND_AFTER_ALLOCATION + TX_AFTER_SEND
+            if went < earliest:
+                self.env.fail(f"{what}: {self.describe(key)} at the TX port in cycle {went}, before cycle "
+                              f"{earliest} that its slot allows")
+            late.append(went - earliest)
+        if late:
+            self.env.log.info("%s: the reads behind the first left up to %d cycles after their slots allowed",
+                              what, max(late))
 
     # Stimulus
 
@@ -353,20 +412,23 @@ async def probe_read_slots(env, credits, what, base_id=0x70):
     await credits.settle()
     credits.expect_waiting([short, long, local], f"{what}, every slot held")
 
-    # One read of 256 B back: four slots, the 64 B read takes one and the 256 B read must wait
-    back = await credits.return_one(held[0], what)
-    went = await credits.wait_sent(short, what)
-    if back is not None and went is not None:
-        env.log.info("%s: 64 B read sent %d cycles after the last R beat that freed its slot", what, went - back)
+    # One read of 256 B back: four slots, the 64 B read takes the first and the 256 B read must wait
+    mark = len(credits.read_beats_taken)
+    await credits.return_one(held[0], what)
+    await credits.wait_sent(short, what)
+    credits.expect_sent_after(short, credits.freed_at(credits.read_beats_taken, mark, 1), SLOT_WAIT,
+                              f"{what}, first slot back")
     await credits.settle()
     credits.expect_waiting([long, local], f"{what}, three slots free")
 
-    # Another back: seven free, the 256 B read goes and the local request behind it completes
-    back = await credits.return_one(held[1], what)
-    went = await credits.wait_sent(long, what)
+    # Another back: the first of its beats is the fourth free slot, the 256 B read goes and the local
+    # request behind it completes
+    mark = len(credits.read_beats_taken)
+    await credits.return_one(held[1], what)
+    await credits.wait_sent(long, what)
     await credits.wait_done(local, what)
-    if back is not None and went is not None:
-        env.log.info("%s: 256 B read sent %d cycles after the last R beat that made room", what, went - back)
+    credits.expect_sent_after(long, credits.freed_at(credits.read_beats_taken, mark, 1), SLOT_WAIT,
+                              f"{what}, fourth slot back")
     await drain(env, credits)
 
 
@@ -387,16 +449,24 @@ async def probe_local_tokens(env, credits, what, base_id=0x90):
     await credits.settle()
     over = credits.local(base_id + 1)
     await credits.wait_for(lambda: credits.request(over) is not None, f"{what}: 65th local request taken", 200)
-    behind = [credits.read(base_id + 2, FAST_WINDOWS[1], 1), credits.local(base_id + 3, write=True)]
+    # The write comes after the read's AR, so the read is allocated right behind the 65th
+    behind = [credits.read(base_id + 2, FAST_WINDOWS[1], 1)]
+    await credits.wait_for(lambda: credits.request(behind[0]) is not None, f"{what}: read behind it taken", 200)
+    behind.append(credits.local(base_id + 3, write=True))
     await credits.settle()
     credits.expect_waiting(blocked + [over] + behind, f"{what}, every local token held")
 
+    # The first token back goes to the 65th, and the link read right behind it follows a cycle later
+    mark = len(credits.local_done)
     credits.release([head])
     freed = await credits.wait_done(blocked[0], what)
     went = await credits.wait_done(over, what)
     if freed is not None and went is not None:
         env.log.info("%s: 65th local request completed %d cycles after the first token came back", what,
                      went - freed)
+    await credits.wait_sent(behind[0], what)
+    credits.expect_sent_after(behind[0], credits.freed_at(credits.local_done, mark, 1),
+                              TOKEN_WAIT + NEXT_ALLOCATION, f"{what}, first token back")
     await env.wait_quiet()
     credits.expect_moved(blocked + [over] + behind, what)
 
@@ -427,13 +497,14 @@ async def test_read_slots_at_the_edge(dut):
     credits.expect_waiting([first, write, local, second], "every slot held")
 
     # 64 B reads return one at a time: the first read goes with the fourth
+    mark = len(credits.read_beats_taken)
     for index in range(8):
-        back = await credits.return_one(short_reads[index], "single slot")
+        await credits.return_one(short_reads[index], "single slot")
         if index in (3, 7):
             target = first if index == 3 else second
-            went = await credits.wait_sent(target, f"{index + 1} slots returned")
-            if went is not None:
-                env.log.info("256 B read sent %d cycles after the R beat of the fourth free slot", went - back)
+            await credits.wait_sent(target, f"{index + 1} slots returned")
+            credits.expect_sent_after(target, credits.freed_at(credits.read_beats_taken, mark, index + 1),
+                                      SLOT_WAIT, f"{index + 1} slots returned")
         await credits.settle()
         if index < 3:
             credits.expect_waiting([first, write, local, second], f"{index + 1} slots free")
@@ -463,6 +534,7 @@ async def test_read_slots_at_the_edge(dut):
 
     sends_before = credits.sends
     beats_before = len(credits.read_beats_back)
+    mark = len(credits.read_beats_taken)
     credits.release(short_reads)
     await credits.wait_for(lambda: all(credits.done(key) for key in short_reads), "32 single-beat reads", 4000)
     await credits.settle()
@@ -477,13 +549,16 @@ async def test_read_slots_at_the_edge(dut):
     if returned[-1] - returned[0] > 48:
         env.fail(f"the 32 single beats took {returned[-1] - returned[0]} cycles on R, so returns and "
                  "allocations did not meet")
+    credits.expect_slot_order(waiting[:32], mark, "32 single slots back to back")
 
     # One 256 B read back lets exactly four more in
+    mark = len(credits.read_beats_taken)
     await credits.return_one(long_reads[0], "one 256 B read")
     await credits.settle()
     went = [key for key in waiting if credits.sent(key)]
     if went != waiting[:36]:
         env.fail(f"{len(went)} waiting 64 B reads sent after four more slots came back, expected 36")
+    credits.expect_slot_order(waiting[32:36], mark, "four slots of one 256 B read")
     await drain(env, credits)
     env.log.info("slot count peaked at %d, reached %d %d times", credits.slots_peak, READ_SLOTS, credits.slots_full)
     await env.finish_bridge()
@@ -517,7 +592,9 @@ async def test_local_tokens_at_the_edge(dut):
     # The 65th, a link read behind it, and more local requests on other IDs
     over = credits.local(0x11)
     await credits.wait_for(lambda: credits.request(over) is not None, "65th local request taken", 200)
-    behind = [credits.read(0x12, FAST_WINDOWS[0], 1), credits.write(0x13, FAST_WINDOWS[1], 1)]
+    behind = [credits.read(0x12, FAST_WINDOWS[0], 1)]
+    await credits.wait_for(lambda: credits.request(behind[0]) is not None, "read behind the 65th taken", 200)
+    behind.append(credits.write(0x13, FAST_WINDOWS[1], 1))
     for index in range(24):
         behind.append(credits.local(0x14 + index % 2, write=index % 2 == 1, beats=1))
     await credits.settle()
@@ -525,16 +602,18 @@ async def test_local_tokens_at_the_edge(dut):
 
     # Both held responses arrive together, so R and B return local completions side by side
     same_before = credits.same_cycle_local_completions()
+    mark = len(credits.local_done)
     credits.release([held_read, held_write], spacing=0)
     await env.wait_quiet()
     credits.expect_moved(blocked + [over] + behind, "after the held responses")
+    credits.expect_sent_after(behind[0], credits.freed_at(credits.local_done, mark, 1),
+                              TOKEN_WAIT + NEXT_ALLOCATION, "first token back on R or B")
     same = credits.same_cycle_local_completions() - same_before
     env.log.info("%d cycles with a local completion on R and on B at once", same)
     if same < 8:
         env.fail(f"only {same} cycles with local completions on R and B at once, the test needs more")
-    request = credits.request(over)
-    first_blocked = min(credits.request(key).complete_cycle for key in blocked)
-    if request is not None and request.complete_cycle <= first_blocked:
+    finished = [credits.request(key).complete_cycle for key in blocked if credits.done(key)]
+    if credits.done(over) and finished and credits.request(over).complete_cycle <= min(finished):
         env.fail("the 65th local request completed before any token came back")
 
     await probe_local_tokens(env, credits, "after the same-cycle returns", base_id=0xA0)

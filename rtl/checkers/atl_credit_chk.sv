@@ -3,6 +3,8 @@ module atl_credit_chk #(
     parameter int unsigned NUM_TAGS = atl_pkg::NUM_TAGS,
     parameter int unsigned NUM_SLOTS = atl_pkg::NUM_SLOTS,
     parameter int unsigned RELEASE_DELAY = 2,
+    parameter int unsigned SLOT_WAIT = 3,
+    parameter int unsigned TOKEN_WAIT = 2,
     localparam int unsigned TAG_W = $clog2(NUM_TAGS),
     localparam int unsigned TOKEN_W = TAG_W + 1,
     localparam int unsigned NUM_LOCAL = NUM_TAGS / 8,
@@ -32,7 +34,18 @@ module atl_credit_chk #(
     // Tokens and returns in flight in the reorder buffer
     input logic [        TOKEN_W:0] inflight,
     input logic [RELEASE_DELAY-1:0] release_line,
-    input logic [              1:0] local_return_valid
+    input logic [              1:0] local_return_valid,
+
+    // Allocation stage of ingress
+    input logic             s4_valid,
+    input logic             s4_write,
+    input logic [LEN_W-1:0] s4_len,
+    input logic             link_wanted,
+    input logic             tag_free,
+    input logic             queue_ready,
+    input logic             lp_block,
+    input logic             link_go,
+    input logic             local_go
 );
 
   localparam int unsigned HELD_W = COUNT_W + 1;
@@ -119,6 +132,51 @@ module atl_credit_chk #(
         local_free
     );
 
+  // Wait for slots and tokens
+
+  // The buffer's own counts mark the release of the last slot that a waiting
+  // read needs, or of the first token while every token is held, and the
+  // allocation must follow in exactly the given cycle. The sampled reset also
+  // sits in the antecedents, because simulators differ on an attempt that
+  // starts at the edge where reset ends.
+  logic slot_wait;
+  logic token_wait;
+  logic last_slot;
+  logic first_token;
+
+  assign slot_wait = rst_n && reset_seen && s4_valid && !s4_write && link_wanted && tag_free &&
+      queue_ready && !lp_block;
+  assign token_wait = rst_n && reset_seen && s4_valid && !link_wanted && !lp_block;
+  assign last_slot = slot_wait && !link_go && r_release &&
+      (32'(rsv_held_q) + 32'(s4_len) == NUM_SLOTS);
+  assign first_token = token_wait && !local_go && local_held_q == '1 && (done_local != '0);
+
+  a_slot_wait_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      last_slot ##1 slot_wait [* SLOT_WAIT] |-> link_go)
+  else $error("waiting read not allocated %0d cycles after its last slot came back", SLOT_WAIT);
+
+  a_slot_wait_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      last_slot ##1 slot_wait [* 1:SLOT_WAIT-1] |-> !link_go)
+  else
+    $error(
+        "waiting read allocated sooner than %0d cycles after its last slot came back", SLOT_WAIT
+    );
+
+  a_token_wait_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      first_token ##1 token_wait [* TOKEN_WAIT] |-> local_go)
+  else $error("waiting local request not allocated %0d cycles after a token came back", TOKEN_WAIT);
+
+  a_token_wait_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      first_token ##1 token_wait [* 1:TOKEN_WAIT-1] |-> !local_go)
+  else
+    $error(
+        "waiting local request allocated sooner than %0d cycles after a token came back", TOKEN_WAIT
+    );
+
   // Both sides full in the first cycle after every reset
   a_full_after_reset :
   assert property (@(posedge clk) disable iff (!reset_seen)
@@ -144,5 +202,14 @@ bind atl_core atl_credit_chk u_atl_credit_chk (
     .b_done_token      (u_rob.b_done_token),
     .inflight          (u_rob.inflight_q),
     .release_line      (u_rob.release_q),
-    .local_return_valid(u_rob.local_return_valid_q)
+    .local_return_valid(u_rob.local_return_valid_q),
+    .s4_valid          (u_ingress.u_pipe.s4_valid),
+    .s4_write          (u_ingress.u_pipe.push_write),
+    .s4_len            (u_ingress.u_pipe.push_len),
+    .link_wanted       (u_ingress.u_pipe.link_wanted),
+    .tag_free          (alloc.free_valid),
+    .queue_ready       (u_ingress.u_pipe.push_ready),
+    .lp_block          (u_ingress.u_pipe.lp_block),
+    .link_go           (u_ingress.u_pipe.link_go),
+    .local_go          (u_ingress.u_pipe.local_go)
 );
