@@ -8,12 +8,7 @@ Failing tests
 
 A failing test is listed by its build and its name, as the summary of ``make test`` prints them after the make target. The line ``FAIL test_unit_reg_slice unit_reg_slice_skid_gated: test_atl_reg_slice.test_reset_mid_traffic``, for example, is listed with the build ``unit_reg_slice_skid_gated`` and the test ``test_atl_reg_slice.test_reset_mid_traffic``. The build is mostly the run name that the target's make fragment gives, and the summary prints it for every result. A row matches only that build's result of that test, so the same test failing in another build of the register slice still fails the run. A target that fails without a failing test, for example because its model does not build, is listed by its make target with the test left empty. A row that cannot be read fails the run.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - Test
-     - Reason
+No test fails. A failing test is listed in a table of three columns (build, test and reason) here.
 
 
 Missed targets and steps not run
