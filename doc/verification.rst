@@ -563,7 +563,7 @@ Resets against the port rules
    * - ``test_reset_around_the_fall``
      - a three-cycle reset, three times, with an APB write to ``SESSION``, an AXI read and write, an inbound request and a response that complete at edge *n* - 1, at edge *n*, or are presented for edge *n* + 1. The first two are discarded by the reset (``SESSION`` reads 0 and the inbound request is never answered). The third set is held, taken at the first edge after the readies rise, and completed in the reset state
    * - ``test_reset_first_cycle_after``
-     - AR, AW with its W beat, an APB write and a message on each VC presented as ``rst_n`` rises. AR, AW and the APB write complete at the first edge after the readies rise and W at that edge or the next. In the bridge the inbound request is answered, and in the requester it is dropped and counted. A request then waits for the session
+     - AR, AW with its W beat, an APB write and a message on each VC presented as ``rst_n`` rises. AR, AW with its W beat and the APB write complete at the first edge after the readies rise, because the AW has waited through the reset. In the bridge the inbound request is answered, and in the requester it is dropped and counted. A request then waits for the session
    * - ``test_reset_credits``
      - credits in flight both ways at a four-cycle reset, then two credits per cycle per VC from the rise of ``tl_ready`` up to exactly the receive depth, then 1,200 64 B reads that must complete at 0.9 per cycle or better
    * - ``test_reset_in_low_power``

@@ -30,6 +30,12 @@ class ModelError(AssertionError):
     pass
 
 
+# AR or last W handshake to allocation with nothing stalled (interface
+# specification, section When a request is judged). The timeout window starts
+# at allocation, so an abort reaches AXI no sooner than this after T.
+ALLOCATION_AFTER_HANDSHAKE = 6
+
+
 @dataclass
 class Config:
     aperture_base: int = 0
@@ -354,6 +360,9 @@ class RequesterModel:
     def may_have_timed_out(self, request, cycle):
         return cycle - request.issue_cycle >= self.cfg.timeout_cycles(request.tclass)
 
+    def may_complete_timed_out(self, request, cycle):
+        return cycle - request.issue_cycle >= self.cfg.timeout_cycles(request.tclass) + ALLOCATION_AFTER_HANDSHAKE
+
     def response_fits(self, header, data_beats):
         request = self.tags[header.tag].request
         if request is None:
@@ -432,7 +441,7 @@ class RequesterModel:
                 return codes
         aborted_read = ErrCode.READ_TIMEOUT if not request.write else ErrCode.WRITE_UNKNOWN
         walk_code = ErrCode.DEST_ABORT_READ if not request.write else ErrCode.DEST_ABORT_WRITE_UNKNOWN
-        if self.may_have_timed_out(request, cycle):
+        if self.may_complete_timed_out(request, cycle):
             codes.add(ErrCode.NOT_SENT if request.send_cycle is None else aborted_read)
             if request.send_cycle is None:
                 # A grant can win over the abort in its own cycle

@@ -160,6 +160,19 @@ def test_timeout_quarantine_and_late_release():
     assert model.tags_in_use() == []
 
 
+def test_timeout_not_before_allocation_plus_t():
+    model = make_model(timebase_div=1, epoch_ticks=[105] * 4)
+    request = model.accept(False, 1, 0x40_0000_0000, 0, cycle=100)
+    model.on_transmit(request_header(model, request, 0, 1), [], 112)
+    with pytest.raises(ModelError, match="READ_TIMEOUT"):
+        model.on_completion(False, 1, ErrCode.READ_TIMEOUT, 2, [0], 100 + 3360 + 5)
+
+    model = make_model(timebase_div=1, epoch_ticks=[105] * 4)
+    request = model.accept(False, 1, 0x40_0000_0000, 0, cycle=100)
+    model.on_transmit(request_header(model, request, 0, 1), [], 112)
+    model.on_completion(False, 1, ErrCode.READ_TIMEOUT, 2, [0], 100 + 3360 + 6)
+
+
 def test_racing_response_allows_either_outcome():
     model = make_model(timebase_div=1, epoch_ticks=[105] * 4)
     request = model.accept(False, 1, 0x40_0000_0000, 0, cycle=0)

@@ -763,26 +763,35 @@ class PowerMonitor:
         self.ack_rises = []
         self.ack_falls = []
         self.last_activity = 0
+        self.answer_only = False
+        self.rises_after_answer = []
         self.history = deque(maxlen=64)
 
-    def activity(self):
+    def active(self):
         dut = self.dut
         names = ["s_axi_arvalid", "s_axi_awvalid", "s_axi_wvalid", "s_axi_rvalid", "s_axi_bvalid",
                  "lk_rx_d_valid", "lk_rx_h_valid", "tl_tx_d_valid", "tl_tx_h_valid"]
         if self.env.bridge:
             names += ["m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid", "m_axi_rvalid", "m_axi_bvalid"]
-        return any(int(getattr(dut, name).value) for name in names)
+        return [name for name in names if int(getattr(dut, name).value)]
+
+    def completer_answer_only(self, names):
+        """The only activity is a completer answer on the TX data lane."""
+        return names == ["tl_tx_d_valid"] and int(self.dut.tl_tx_d_vc.value) == 1
 
     def sample(self, cycle):
         dut = self.dut
         req = int(dut.lp_req.value)
         ack = int(dut.lp_ack.value)
-        if self.activity():
+        names = self.active()
+        if names:
             self.last_activity = cycle
+            self.answer_only = self.completer_answer_only(names)
         if req and not self.req:
             if ack:
                 self.env.fail(f"lp_req rose at cycle {cycle} while lp_ack is still high")
             self.rises.append((cycle, cycle - self.last_activity))
+            self.rises_after_answer.append(self.answer_only)
             self.ack_seen = False
         if ack and not self.ack:
             self.ack_rises.append(cycle)

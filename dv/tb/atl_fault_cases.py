@@ -5,6 +5,7 @@ import cocotb
 from atl_defs import NUM_TAGS, ErrCode
 from atl_env import window_dest
 from atl_fault_env import TIMEOUT_CODES
+from atl_model import ALLOCATION_AFTER_HANDSHAKE
 from atl_remote_node import Behavior
 
 BACKGROUND_IDS = list(range(32, 48))
@@ -29,9 +30,12 @@ def window_figures(env, requests, periods):
         if request.code != expected:
             problems.append(f"request {request.serial} ({'write' if request.write else 'read'} of "
                             f"{request.beats} beats) completed {ErrCode(request.code).name}, expected {expected.name}")
-        if earliest < 1.0 or latest > 1.25:
+        # The window of T to 1.25T starts at allocation, at least 6 cycles
+        # after the handshake. The upper end is kept from the AW handshake.
+        if request.complete_cycle - request.accept_cycle < period + ALLOCATION_AFTER_HANDSHAKE or latest > 1.25:
             problems.append(f"request {request.serial} class {request.tclass} completed {earliest:.4f}T to "
-                            f"{latest:.4f}T after issue (T = {period})")
+                            f"{latest:.4f}T after issue ({request.complete_cycle - request.accept_cycle} cycles after the "
+                            f"handshake, T = {period})")
     return figures, problems
 
 

@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import RisingEdge
 
 from atl_bridge_env import FAR_SOURCES, BridgeEnv
-from atl_defs import BEAT_BYTES, RspStatus
+from atl_defs import BEAT_BYTES, MsgType, RspStatus
 from atl_env import window_dest
 from atl_remote_node import Behavior
 
@@ -83,6 +83,11 @@ async def test_bridge_local_errors(dut):
         assert statuses.count(status) > 10, f"only {statuses.count(status)} answers with status {status}"
 
 
+def last_beat(request):
+    """Cycle of the last RX beat of an inbound request, which arrives in consecutive beats."""
+    return request.arrival_cycle + (request.beats - 1 if request.mtype == MsgType.WR_REQ else 0)
+
+
 async def local_timeout(dut, seed, local_epoch):
     env = BridgeEnv(dut, seed=seed, memory="hand", read_latency=(5, 20), write_latency=(5, 20))
     await env.bring_up(local_epoch=local_epoch)
@@ -109,13 +114,15 @@ async def local_timeout(dut, seed, local_epoch):
     for request in late:
         if request.answered_cycle is None:
             continue
-        # The interface specification's window: 32 to 33 local epochs plus one
-        # 256-cycle sweep, and 64 cycles to get the response onto the link
-        waited = request.answered_cycle - request.arrival_cycle
-        latest = period + period // 32 + 256 + 64
+        # From the last beat of the request to the answer at the TX port,
+        # 32E to 33E + 256 cycles (interface specification, section Completer)
+        waited = request.answered_cycle - last_beat(request)
+        latest = period + period // 32 + 256
         if not period <= waited <= latest:
             env.fail(f"local timeout of source {source:#x} tag {request.tag} answered {waited} cycles after "
                      f"arrival, expected {period} to {latest}")
+        env.log.info("local timeout of tag %d answered %d cycles after arrival, window %d to %d",
+                     request.tag, waited, period, latest)
     assert env.local.idle(), "local memory still holds late answers"
     await env.finish_bridge(local_counters={"CNT_CPL_LOCAL_TIMEOUT": len(late), "CNT_CPL_LATE_DROPPED": len(late)})
 

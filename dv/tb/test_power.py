@@ -95,7 +95,12 @@ async def test_power_idle_entry(dut):
         if len(env.power.rises) > rises:
             cycle, gap = env.power.rises[-1]
             env.log.info("IDLE_CYCLES %d: lp_req rose %d cycles after the last activity", idle_cycles, gap)
-            if not idle_cycles <= gap <= idle_cycles + IDLE_SLACK:
+            # lp_req is a flop, so it rises a cycle after the last of the idle
+            # cycles. Every port activity but a completer answer on the TX lane
+            # shows the block busy in its own cycle. An answer there only shows
+            # that the block was busy in the cycle before.
+            least = idle_cycles if env.power.rises_after_answer[-1] else idle_cycles + 1
+            if not least <= gap <= idle_cycles + IDLE_SLACK:
                 env.fail(f"lp_req rose {gap} cycles after the last port activity with IDLE_CYCLES {idle_cycles}")
         await wait_for(env, lambda: int(dut.lp_ack.value), 100, "lp_ack")
         # Low-power state is held while nothing happens

@@ -96,12 +96,14 @@ async def test_regs_access(dut):
     if (params & regs["PARAMS_NUM_TAGS_MASK"]) != 512 or (params >> regs["PARAMS_NUM_DEST_SHIFT"]) != 1024:
         env.fail(f"PARAMS reads {params:#x}")
 
-    # Access types
+    # Access types, with one wait state on every plain access
     for name, access in table.items():
         offset = regs[name]
-        before, error, _ = await probe.read(offset)
+        before, error, waits = await probe.read(offset)
         if error:
             env.fail(f"read of {name} ({access}) completed with PSLVERR")
+        if name != "TBL_DATA" and waits != 1:
+            env.fail(f"read of {name} took {waits} wait states, expected 1")
         if access == "RO":
             await probe.write(offset, ~before & 0xFFFFFFFF)
             after, _, _ = await probe.read(offset)
@@ -116,10 +118,12 @@ async def test_regs_access(dut):
                 value = pattern & mask
                 if name in NONZERO_REGISTERS and not value:
                     continue
-                _, error, _ = await probe.write(offset, value)
+                _, error, waits = await probe.write(offset, value)
                 seen, _, _ = await probe.read(offset)
                 if error or (seen & mask) != value:
                     env.fail(f"{name} written {value:#x} reads {seen:#x} (PSLVERR {error})")
+                if waits != 1:
+                    env.fail(f"write of {name} took {waits} wait states, expected 1")
             await probe.write(offset, before & mask if before & mask or name not in NONZERO_REGISTERS else 1)
 
     # Byte strobes on a plain register
@@ -143,16 +147,18 @@ async def test_regs_access(dut):
     for offset in (0x008, 0x00C, 0x04C, 0x058, 0x068, 0x078, 0x08C, 0x0DC, 0x0F4, 0x14C, 0x200, 0xFFC):
         if offset in mapped:
             continue
-        await probe.write(offset, 0xFFFFFFFF)
-        seen, error, _ = await probe.read(offset)
+        _, _, write_waits = await probe.write(offset, 0xFFFFFFFF)
+        seen, error, read_waits = await probe.read(offset)
         if not error or seen != 0:
             env.fail(f"unmapped offset {offset:#x} read {seen} with PSLVERR {error}")
+        if (write_waits, read_waits) != (1, 1):
+            env.fail(f"unmapped offset {offset:#x} took {write_waits} and {read_waits} wait states, expected 1")
 
-    # The table port takes at least two wait states
+    # The table port takes c + 2 wait states with c at least 1
     await probe.write(regs["TBL_INDEX"], 7)
     _, _, waits = await probe.write(regs["TBL_DATA"], (1 << 10) | 0x2A)
     seen, _, read_waits = await probe.read(regs["TBL_DATA"])
-    if seen & 0x7FF != (1 << 10) | 0x2A or waits < 2 or read_waits < 2:
+    if seen & 0x7FF != (1 << 10) | 0x2A or waits < 3 or read_waits < 3:
         env.fail(f"TBL_DATA map entry 7 reads {seen:#x} after {waits} and {read_waits} wait states")
     await probe.write(regs["TBL_INDEX"], (1 << 16) | 200)
     await probe.write(regs["TBL_DATA"], 3)

@@ -295,10 +295,14 @@ async def around_the_fall(env, monitor, offset, value):
     for channel in ("ar", "aw"):
         if log.get(channel) != expected:
             problems.append(f"{channel.upper()} taken at edge {log.get(channel)}, expected {expected}")
-    # The W beat may follow its AW by an edge, but never lands inside the reset
-    allowed = (expected, expected + 1) if offset == 1 else (None, expected) + ((n,) if expected < n else ())
-    if log.get("w") not in allowed:
-        problems.append(f"W taken at edge {log.get('w')}, expected one of {allowed}")
+    # The W beat goes with an AW that waited in the cycle before, as the held
+    # one did, and otherwise an edge after it, which at edge n + 1 is too late
+    if offset == 1:
+        wanted = expected
+    else:
+        wanted = expected + 1 if expected + 1 <= n else None
+    if log.get("w") != wanted:
+        problems.append(f"W taken at edge {log.get('w')}, expected {wanted}")
     if log.get("apb") != (expected, 0):
         problems.append(f"APB write completed at {log.get('apb')}, expected edge {expected} with PSLVERR 0")
     if inbound_message.sop_cycle != link_cycle:
@@ -388,8 +392,9 @@ async def test_reset_first_cycle_after(dut):
     for channel in ("ar", "aw"):
         if log.get(channel) != m + 3:
             problems.append(f"{channel.upper()} taken at edge {log.get(channel)}, expected {m + 3}")
-    if log.get("w") not in (m + 3, m + 4):
-        problems.append(f"W taken at edge {log.get('w')}, expected {m + 3} or {m + 4}")
+    # The AW waited through the reset, so its W beat goes with it
+    if log.get("w") != m + 3:
+        problems.append(f"W taken at edge {log.get('w')}, expected {m + 3}")
     if log.get("apb") != (m + 3, 0):
         problems.append(f"APB write completed at {log.get('apb')}, expected edge {m + 3} with PSLVERR 0")
     seen = await env.read_reg(register)

@@ -10,6 +10,7 @@ from atl_env import window_dest
 from atl_fault_cases import exhaust_vc0, print_figures, quarantine_all, race_scan, timeout_pass
 from atl_fault_env import TIMEOUT_CODES, FaultEnv
 from atl_link_model import Message
+from atl_model import ALLOCATION_AFTER_HANDSHAKE
 from atl_remote_node import Behavior
 
 SEED = int(os.environ.get("ATL_SEED", "1"))
@@ -149,9 +150,12 @@ async def test_r14_class_per_id(dut):
         period = cfg.timeout_cycles(request.tclass)
         earliest = (request.complete_cycle - request.accept_cycle) / period
         latest = (request.complete_cycle - request.aw_cycle) / period
-        env.expect(request.code in TIMEOUT_CODES and earliest >= 1.0 and latest <= 1.25,
+        # At least 6 cycles from the handshake to allocation, where the window starts
+        soonest = request.complete_cycle - request.accept_cycle - ALLOCATION_AFTER_HANDSHAKE
+        env.expect(request.code in TIMEOUT_CODES and soonest >= period and latest <= 1.25,
                    f"id {request.axi_id} class {request.tclass} completed {ErrCode(request.code).name} "
-                   f"{earliest:.3f}T to {latest:.3f}T after issue")
+                   f"{earliest:.3f}T to {latest:.3f}T after issue "
+                   f"({request.complete_cycle - request.accept_cycle} cycles after the handshake, T = {period})")
     order = [request.axi_id for request in sorted(env.history_of(dest=silent), key=lambda r: r.complete_cycle)]
     env.expect(order.index(11) < order.index(10), f"completion order by ID {order}")
     env.remote.release_held(silent, env.cycle + 4, spacing=4)

@@ -8,10 +8,13 @@ from cocotb.triggers import RisingEdge
 from atl_defs import BURST_FIXED, BURST_INCR, BURST_WRAP, NUM_TAGS, ErrCode, Header, MsgType, RspStatus
 from atl_env import Env, window_dest
 from atl_link_model import Message
-from atl_model import timeout_window
+from atl_model import ALLOCATION_AFTER_HANDSHAKE, timeout_window
 from atl_remote_node import Behavior
 
 SEED = int(os.environ.get("ATL_SEED", "1"))
+
+# Allocation to the first cycle on the TX port with nothing stalled
+ALLOCATION_TO_PORT = 6
 
 
 def randomize_latency(env, windows, low=10, high=300):
@@ -300,6 +303,9 @@ async def test_timeout_silent_destination(dut):
     silent = window_dest(5)
     env.remote.behavior[silent] = Behavior(silent=True)
     env.remote.default = Behavior(latency=(10, 40))
+    first_beat = {}
+    env.link.tx_listeners.append(
+        lambda message, cycle: first_beat.setdefault((message.header.tag, message.header.gen), message.sop_cycle))
 
     for index in range(12):
         axi_id = index % 8
@@ -317,13 +323,24 @@ async def test_timeout_silent_destination(dut):
         if request.dest != silent:
             continue
         low, high = timeout_window(env.model.cfg, request.tclass)
-        age = request.complete_cycle - request.issue_cycle
         expected = ErrCode.WRITE_UNKNOWN if request.write else ErrCode.READ_TIMEOUT
         if request.code != expected:
             env.fail(f"silent request {request.serial} completed with {request.code}")
-        if not low <= age <= high + 8:
-            env.fail(f"request {request.serial} class {request.tclass} timed out after {age} cycles, "
-                     f"window {low} to {high}")
+
+        # The window runs from allocation, which is at least 6 cycles after the
+        # handshake and at least 6 before the first beat at the TX port
+        # (interface specification, section When a request is judged)
+        sent = first_beat.get((request.tag, request.gen))
+        earliest = request.issue_cycle + ALLOCATION_AFTER_HANDSHAKE + low
+        latest = None if sent is None else sent - ALLOCATION_TO_PORT + high
+        if latest is None or not earliest <= request.complete_cycle <= latest:
+            env.fail(f"request {request.serial} class {request.tclass} taken in {request.issue_cycle}, "
+                     f"first beat sent in {sent}, completed in {request.complete_cycle}, "
+                     f"expected {earliest} to {latest}")
+        else:
+            env.log.info("request %d class %d completed %d cycles after the earliest and %d before the latest",
+                         request.serial, request.tclass, request.complete_cycle - earliest,
+                         latest - request.complete_cycle)
         late += 1
     assert late == 12, f"{late} requests to the silent destination completed"
 
