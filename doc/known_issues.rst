@@ -92,3 +92,5 @@ Weaknesses
      - A slot returned one cycle late (a release delay of 3 on a copy of the RTL) passes the model checks of all 29 unit tests of the reorder buffer. It is caught by the checker property ``a_rsv``, which fails the unit run, by ``rob_returns`` and by ``test_credits``.
    * - Order of local tokens under a timing fault
      - ``test_local_token_goes_to_the_oldest`` checks which waiting request takes a returned token, not when. A token returned a cycle early or late passes it, and is caught by the exact waits of ``test_local_tokens_at_the_edge`` and by ``atl_credit_chk``.
+   * - Latencies without a number in the specification
+     - The interface specification gives no cycle count for some waits, so the tests allow a margin there: from the last port event to the start of the idle count (``test_power`` allows 40 cycles, and the rise came 3 cycles after IDLE_CYCLES in every run), from the RX port to the matcher and from an abort to AXI near a timeout (the reference model accepts either outcome there), the allocation of a request behind a backlog when its destination fails (``DEST_FAILED`` is accepted for requests taken up to 32 cycles before FORCE_FAIL in the fault tests), the fall of ``lp_req`` after START_DRAIN (100 cycles in ``test_drain_power``) and the length of a release walk (3,000 cycles in ``test_health``).
