@@ -792,7 +792,7 @@ Both targets pass on the simulator in ``tools/`` and with ``SIM=verilator``. To 
 Cover points
 ------------
 
-Each cover point below must be hit at least once by ``make coverage``, and the run fails on one that is never hit or is in no build. The first group is bound to the shared core (``atl_core_cover``) and to the request queue head (``atl_ingress_tx_cover``) in the coverage builds of both tops. The second group sits in the bound checkers of the units, so the unit benches reach them too. The counts are read from Verilator's coverage data.
+Each cover point below must be hit at least once by ``make coverage``, and the run fails on one that is never hit or is in no build. The first group is bound to the shared core (``atl_core_cover``) and to the request queue head (``atl_ingress_tx_cover``) in the coverage builds of both tops. The second group sits in the bound checkers of the units, so the unit benches reach them too. The third group, at the end of the table, is bound to the shared core by ``atl_pipeline_cover`` and watches the health lookups, allocation, the head of the request queue and the ingress's slot and token counts, so only the top-level tests reach it. The counts are read from Verilator's coverage data.
 
 .. list-table::
    :header-rows: 1
@@ -875,6 +875,33 @@ Each cover point below must be hit at least once by ``make coverage``, and the r
    * - ``c_rsv_return_at_zero``, ``c_two_local_returns_with_take``
      - A read slot comes back while the ingress holds none, and two local tokens come back in a cycle in which a local request takes one
      - unit ``ingress`` (``credits_at_zero_with_same_cycle_return``), ``test_credits``
+   * - ``c_forward_to_stage4_first``, ``c_forward_to_stage4_held``
+     - A change of state in this cycle is forwarded into the lookup answer that stage 4 judges by in the next cycle, for a link request entering stage 4 and for one waiting there
+     - ``test_fail_sweep``, and ``test_review`` (``test_case5_health_rechecked_at_allocation``) for a waiting request
+   * - ``c_forward_to_head_first``, ``c_forward_to_head_held``
+     - The same for a link request that becomes the head of the request queue, and for a head that waits
+     - ``test_fail_sweep``, and ``test_timeout`` (``test_fail_while_waiting_for_credit``) for a waiting head
+   * - ``c_fail_in_alloc_cycle``, ``c_drain_start_in_alloc_cycle``
+     - A link request is judged in the first cycle in which its destination is FAILED (from HEALTHY or SUSPECT), or DRAINING, and completes with DEST_FAILED
+     - ``test_fail_sweep`` (``test_fail_sweep_read``, ``test_fail_sweep_write``, ``test_drain_start_sweep``), ``test_review``
+   * - ``c_readmission_in_alloc_cycle``
+     - A request takes a tag in the first cycle in which its destination is HEALTHY again after a drain
+     - ``test_fail_sweep`` (``test_readmission_stream``)
+   * - ``c_slot_return_with_reserve``, ``c_slots_empty_return_read_waiting``
+     - A read slot comes back in a cycle in which a read reserves its slots, and while the ingress holds none and a link read waits in stage 4
+     - ``test_credits``
+   * - ``c_read_goes_on_last_slot``
+     - A waiting read has one slot fewer than it needs when a slot comes back, and is allocated in the next cycle
+     - ``test_credits``, ``test_ranges``
+   * - ``c_token_return_with_take``
+     - A local token comes back in a cycle in which a local request takes one
+     - ``test_credits``, ``test_fail_sweep``
+   * - ``c_tokens_all_held_with_return``, ``c_tokens_all_held_local_waiting``
+     - All 64 local tokens are held and one comes back, and a request that completes locally waits for one
+     - ``test_credits``, ``test_ranges``
+   * - ``c_head_discarded_first_cycle``
+     - A head of the request queue is discarded in its first cycle at the head
+     - ``test_fail_sweep``, ``test_timeout``
 
 Running
 -------
