@@ -119,9 +119,9 @@ These are the lines and branches that no test reached, with the stimulus that wo
    * - ``atl_link_tx``, the response arm of the data lane's VC in the requester build
      - None. The requester build sends only requests on the data lane, so the arm cannot be reached there, and the bridge build has its own copy of the line.
    * - ``atl_health``, ``drain_limit`` when ``drain_timeout_ticks`` is 0
-     - Start a drain with the drain timeout set to 0.
-   * - ``atl_health``, a drain slot waiting in ``DRAIN_WALK_REQ`` or ``DRAIN_RELEASED`` while another slot is served
-     - Two drains whose answers arrive in the same cycle.
+     - Start a drain with DRAIN_TIMEOUT set to 0, which the register map gives as one tick.
+   * - ``atl_health``, a drain slot held in ``DRAIN_WALK_REQ``
+     - None. The single drain answer port lets at most one slot enter ``DRAIN_WALK_REQ`` in a cycle, and the release request takes that slot in the next one, so the hold arm cannot be reached.
    * - ``atl_completer``, ``in_ready`` for an unexpected message type
      - An inbound message on VC 0 whose type is neither a request nor a drain marker.
    * - ``atl_completer``, chunk release by a late last R beat

@@ -116,7 +116,7 @@ Register map
      - ``DRAIN_TIMEOUT``
      - RW
      - 8400
-     - Bits 15:0, drain timeout in timebase ticks
+     - Bits 15:0, drain timeout in timebase ticks. A value of 0 acts as 1.
    * - 0x02C
      - ``IDLE_CYCLES``
      - RW
