@@ -24,7 +24,7 @@ Missed targets and steps not run
    * - Layout of the requester build's reorder buffer with the constraint file as it stands
      - Misses at WC by 72.2 ps of hold and 25.9 ps of setup (``make layout_requester_atl_rob``). A second layout with repair aiming 20 ps past in setup and 80 ps past in hold met setup by 22.0 ps and missed hold by 31.3 ps. The layout in the layout notes passes with ``ret.tag`` at 30% and ``alloc.append_token`` at 80% on the driver's side, stricter for the unit than the file's 35% and 75%, and its neighbours were laid out with the file's shares. With the file as it stands, 16 of the 17 units pass. The layout with the file gave the same figures when it was repeated on a fresh synthesis run.
    * - Reduced-size layouts
-     - Not run on this RTL, because every unit passes at full size.
+     - Not run on this RTL. Every unit has a passing layout at full size, the requester build's reorder buffer under two stricter shares (see above), so none was needed to sign a unit off.
 
 Weaknesses
 ----------
