@@ -37,7 +37,7 @@ A coverage point is counted once per source position, so instances and parameter
 Results
 -------
 
-The figures below come from the run of ``make coverage`` inside ``.ci/run``, over the unit benches and the top-level targets of both builds, with the exclusions applied. The register slice, the gated flop bank and the read stage are counted under common, where their own unit benches and every unit that uses them reach them. All 34 cover points were hit, the fewest being ``c_stage_mark_dropped`` (1 hit) and ``c_response_meets_timeout`` (3).
+The figures below come from the run of ``make coverage`` inside ``.ci/run``, over the unit benches and the top-level targets of both builds, with the exclusions applied. The register slice, the gated flop bank and the read stage are counted under common, where their own unit benches and every unit that uses them reach them. All 53 cover points were hit, the fewest being ``c_drain_start_in_alloc_cycle`` (2 hits) and ``c_response_meets_timeout`` (3).
 
 .. list-table::
    :header-rows: 1
@@ -49,14 +49,14 @@ The figures below come from the run of ``make coverage`` inside ``.ci/run``, ove
      - 155 of 158 (98.1%)
      - 85 of 86 (98.8%)
    * - completer
-     - 313 of 316 (99.1%)
-     - 99 of 102 (97.1%)
+     - 314 of 316 (99.4%)
+     - 100 of 102 (98.0%)
    * - health
-     - 201 of 201 (100%)
-     - 76 of 78 (97.4%)
+     - 217 of 217 (100%)
+     - 80 of 82 (97.6%)
    * - ingress
-     - 291 of 291 (100%)
-     - 120 of 120 (100%)
+     - 334 of 334 (100%)
+     - 146 of 146 (100%)
    * - link
      - 213 of 213 (100%)
      - 130 of 132 (98.5%)
@@ -67,7 +67,7 @@ The figures below come from the run of ``make coverage`` inside ``.ci/run``, ove
      - 331 of 331 (100%)
      - 77 of 80 (96.2%)
    * - rob
-     - 391 of 391 (100%)
+     - 384 of 384 (100%)
      - 180 of 182 (98.9%)
    * - rsp_match
      - 98 of 98 (100%)
@@ -76,10 +76,9 @@ The figures below come from the run of ``make coverage`` inside ``.ci/run``, ove
      - 178 of 178 (100%)
      - 82 of 84 (97.6%)
    * - Total
-     - 2,340 of 2,346 (99.7%)
-     - 961 of 976 (98.5%)
+     - 2,393 of 2,398 (99.8%)
+     - 992 of 1,006 (98.6%)
 
-That run shared the 8 cores with two equivalence checks, so its times are not given.
 
 Exclusions
 ----------
@@ -122,10 +121,6 @@ These are the lines and branches that no test reached, with the stimulus that wo
      - Start a drain with DRAIN_TIMEOUT set to 0, which the register map gives as one tick.
    * - ``atl_health``, a drain slot held in ``DRAIN_WALK_REQ``
      - None. The single drain answer port lets at most one slot enter ``DRAIN_WALK_REQ`` in a cycle, and the release request takes that slot in the next one, so the hold arm cannot be reached.
-   * - ``atl_completer``, ``in_ready`` for an unexpected message type
-     - An inbound message on VC 0 whose type is neither a request nor a drain marker.
-   * - ``atl_completer``, chunk release by a late last R beat
-     - A local read that times out at the completer and whose last R beat arrives afterwards.
    * - ``atl_completer_slots``, the single-group arm
      - Only built with one slot group, which no test build uses.
    * - ``atl_link_pwr``, quiet counter saturated
