@@ -356,14 +356,21 @@ class SingleRequestTrace:
                 self.next_issue = cycle + gap
 
 
-def power_handshakes(power):
-    """(rise of lp_req, first cycle with lp_ack low again) of every handshake; None while it lasts."""
+def power_handshakes(power, after_reset=False):
+    """(rise of lp_req, first cycle with lp_ack low again) of every handshake; None while it lasts.
+
+    With after_reset, a trace that starts with lp_ack high, at the end of a
+    reset, opens a handshake in its first cycle.
+    """
     found = []
     rise = None
     acked = False
     previous = 0
     for cycle in sorted(power):
         request, ack = power[cycle]
+        if after_reset and ack:
+            rise, acked = cycle, True
+        after_reset = False
         if request and not previous and rise is None:
             rise, acked = cycle, False
         if rise is not None:

@@ -11,6 +11,7 @@ from atl_env import window_dest
 from atl_port_monitor import PortMonitor
 from atl_remote_node import Behavior
 from test_credits import FAST_WINDOWS, INVALID_WINDOW, LONG_TIMEBASE, READ_SLOTS, SLOW_WINDOW, Credits
+from test_power import power_handshakes
 from test_reset_ports import restart_models
 
 SEED = int(os.environ.get("ATL_SEED", "1"))
@@ -67,35 +68,6 @@ COMMAND_TO_STATE = 3
 CLAIM_RACE = 16
 
 
-def blocking_spans(levels, after_reset):
-    """(first cycle, first cycle with lp_ack low again) of every span in which nothing may be allocated.
-
-    A span starts at a rise of lp_req, or at the end of a reset that found
-    lp_ack high, and ends once lp_ack has been high and is low again.
-    """
-    found = []
-    start = None
-    acked = False
-    previous = 0
-    for cycle in sorted(levels):
-        request, ack = levels[cycle]
-        if after_reset and ack:
-            start, acked = cycle, True
-        after_reset = False
-        if request and not previous and start is None:
-            start, acked = cycle, False
-        if start is not None:
-            if ack:
-                acked = True
-            elif acked:
-                found.append((start, cycle))
-                start = None
-        previous = request
-    if start is not None:
-        found.append((start, None))
-    return found
-
-
 PHASES = {(0, 0): "awake", (1, 0): "lp_req", (1, 1): "lp_req and lp_ack", (0, 1): "lp_ack"}
 
 
@@ -121,12 +93,12 @@ class PowerTrace:
         """A reset ends every span at its first edge."""
         cycle = self.env.cycle
         self.closed += [(start, cycle if end is None else end)
-                        for start, end in blocking_spans(self.levels, self.after_reset)]
+                        for start, end in power_handshakes(self.levels, self.after_reset)]
         self.levels = {}
         self.after_reset = True
 
     def handshakes(self):
-        return self.closed + blocking_spans(self.levels, self.after_reset)
+        return self.closed + power_handshakes(self.levels, self.after_reset)
 
     def phase(self, cycle):
         return PHASES.get(self.levels.get(cycle), "in reset")
