@@ -166,8 +166,12 @@ async def test_reset_long_mid_traffic(dut):
 
 # S2: accesses in the three cycles around the fall of rst_n
 
-async def apb_write_at(env, setup_cycle, addr, data, log):
-    """Hand-driven APB write whose setup phase is sampled at edge setup_cycle + 1."""
+async def apb_write_at(env, setup_cycle, addr, data, log=None, drop_at=None):
+    """Hand-driven APB write whose setup phase is sampled at edge setup_cycle + 1.
+
+    With drop_at, the master lets go of the access from edge drop_at on, as an
+    APB master that is reset with the block does.
+    """
     dut = env.dut
     await at_falling(env, setup_cycle)
     dut.apb_psel.value = 1
@@ -179,12 +183,18 @@ async def apb_write_at(env, setup_cycle, addr, data, log):
     dut.apb_pprot.value = 0
     await FallingEdge(dut.clk)
     dut.apb_penable.value = 1
+    dropped = False
     for _ in range(400):
         await FallingEdge(dut.clk)
-        if level(dut.apb_pready) == 1:
-            log["apb"] = (env.cycle + 1, level(dut.apb_pslverr))
+        if drop_at is not None and env.cycle >= drop_at:
+            dropped = True
             break
-    await FallingEdge(dut.clk)
+        if level(dut.apb_pready) == 1:
+            if log is not None:
+                log["apb"] = (env.cycle + 1, level(dut.apb_pslverr))
+            break
+    if not dropped:
+        await FallingEdge(dut.clk)
     dut.apb_psel.value = 0
     dut.apb_penable.value = 0
 

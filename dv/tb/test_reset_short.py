@@ -8,7 +8,7 @@ from cocotb.triggers import FallingEdge, RisingEdge
 from atl_env import window_dest
 from atl_port_monitor import level
 from atl_remote_node import Behavior
-from test_reset_ports import apb_write_at, at_falling, check_span, drive_reset, setup, start_env
+from test_reset_ports import apb_write_at, check_span, drive_reset, setup, start_env
 
 SEED = int(os.environ.get("ATL_SEED", "1"))
 
@@ -29,38 +29,6 @@ OFFSETS = {
     "power": (2, 3, 4, 5, 6, 7, 8, 10),
     "completer": (2, 5, 8, 14, 22, 32),
 }
-
-
-async def apb_write_until_reset(env, setup_cycle, addr, data, n):
-    """APB write whose setup phase is sampled at edge setup_cycle + 1, dropped after edge n of the reset.
-
-    The APB master is then reset with the block, so no access is held through
-    the reset, while the access already decoded is left to the reset.
-    """
-    dut = env.dut
-    await at_falling(env, setup_cycle)
-    dut.apb_psel.value = 1
-    dut.apb_penable.value = 0
-    dut.apb_pwrite.value = 1
-    dut.apb_paddr.value = addr
-    dut.apb_pwdata.value = data
-    dut.apb_pstrb.value = 0xF
-    dut.apb_pprot.value = 0
-    await FallingEdge(dut.clk)
-    dut.apb_penable.value = 1
-    for _ in range(400):
-        await FallingEdge(dut.clk)
-        if env.cycle >= n:
-            break
-        if level(dut.apb_pready) == 1:
-            await FallingEdge(dut.clk)
-            break
-    dut.apb_psel.value = 0
-    dut.apb_penable.value = 0
-    dut.apb_pwrite.value = 0
-    dut.apb_paddr.value = 0
-    dut.apb_pwdata.value = 0
-    dut.apb_pstrb.value = 0
 
 
 class Pump:
@@ -153,7 +121,7 @@ class ShortResets:
         await self.busy(40)
         start = env.cycle + 3
         value = (1 << 10) | window_dest(MAP_WINDOW)
-        task = cocotb.start_soon(apb_write_until_reset(env, start, env.regs["TBL_DATA"], value, start + offset))
+        task = cocotb.start_soon(apb_write_at(env, start, env.regs["TBL_DATA"], value, drop_at=start + offset))
         await self.reset_at(start + offset)
         await self.after([task])
 
