@@ -123,5 +123,5 @@ bind atl_core atl_core_cover u_core_cover (
     .drain_done        (evt_health.drain_done),
     .drain_timeout     (evt_health.drain_timeout),
     .local_timeout     (evt_completer.cpl_local_timeout),
-    .local_late_dropped(evt_completer.cpl_late_dropped)
+    .local_late_dropped(|evt_completer.cpl_late_dropped)
 );

@@ -646,24 +646,12 @@ module atl_completer #(
     end
   end
 
-  // Late responses, counted one per cycle
-  logic [1:0] late_owed;
-  logic [1:0] late_count;
-
-  assign late_count = 2'(r_last & r_late) + 2'(b_accept & b_late) + late_owed;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      late_owed <= '0;
-    end else if (late_count != '0) begin
-      late_owed <= late_count - 2'd1;
-    end
-  end
-
+  // Event pulses
   always_comb begin
     evt = '0;
     evt.cpl_local_timeout = timeout_fired;
-    evt.cpl_late_dropped = late_count != '0;
+    evt.cpl_late_dropped[0] = r_last & r_late;
+    evt.cpl_late_dropped[1] = b_accept & b_late;
   end
 
   assign pwr.completer_busy = (|busy) | markers_open | tx_busy | in_write |

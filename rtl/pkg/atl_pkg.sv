@@ -228,8 +228,9 @@ package atl_pkg;
     logic [15:0]                  local_epoch_ticks;
   } atl_cfg_t;
 
-  // Event pulses counted by the register block; a multi-bit field holds one
-  // pulse per source (abort lane 0, lane 1, then the TX head abort)
+  // Event pulses counted by the register block. A multi-bit field holds one
+  // pulse per source, lowest bit first (abort lanes 0 and 1 and then the TX
+  // head abort, or the completer's R and B channels).
   typedef struct packed {
     logic rsp_claimed;
     logic rsp_late;
@@ -245,7 +246,7 @@ package atl_pkg;
     logic local_tags_quarantined;
     logic inbound_dropped;
     logic cpl_local_timeout;
-    logic cpl_late_dropped;
+    logic [1:0] cpl_late_dropped;
     logic drain_timeout;
     logic dest_suspect;
     logic dest_failed;

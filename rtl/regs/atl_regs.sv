@@ -160,7 +160,7 @@ module atl_regs #(
     fields[CNT_LOCAL_TAGS_QUARANTINED] = {1'b0, evt.local_tags_quarantined};
     fields[CNT_INBOUND_DROPPED] = {1'b0, evt.inbound_dropped};
     fields[CNT_CPL_LOCAL_TIMEOUT] = {1'b0, evt.cpl_local_timeout};
-    fields[CNT_CPL_LATE_DROPPED] = {1'b0, evt.cpl_late_dropped};
+    fields[CNT_CPL_LATE_DROPPED] = {1'b0, evt.cpl_late_dropped[0]} + {1'b0, evt.cpl_late_dropped[1]};
     fields[CNT_DRAIN_TIMEOUT] = {1'b0, evt.drain_timeout};
     fields[CNT_DEST_SUSPECT] = {1'b0, evt.dest_suspect};
     fields[CNT_DEST_FAILED] = {1'b0, evt.dest_failed};

@@ -9,7 +9,7 @@ module tb_atl_completer (
     input  logic        lp_block,
     output logic        completer_busy,
     output logic        cpl_local_timeout,
-    output logic        cpl_late_dropped,
+    output logic [ 1:0] cpl_late_dropped,
 
     input  logic         inb_valid,
     output logic         inb_ready,

@@ -106,7 +106,7 @@ class Bench:
             if dut.rst_n.value == 0:
                 partial = None
                 continue
-            self.late_drops += int(dut.cpl_late_dropped.value)
+            self.late_drops += bin(int(dut.cpl_late_dropped.value)).count("1")
             self.timeouts += int(dut.cpl_local_timeout.value)
             if dut.cpl_valid.value == 1 and dut.cpl_ready.value == 1:
                 beat = (int(dut.cpl_hdr.value), int(dut.cpl_data.value), int(dut.cpl_be.value))
@@ -464,7 +464,10 @@ class ScriptedMemory:
         self.r_beats = []
         self.b_queue = []
         self.pause = 0.0
+        self.hold = False
         self.written = {}
+        self.r_last_cycles = []
+        self.b_cycles = []
 
     def word(self, addr):
         return self.words.setdefault(addr, random.getrandbits(512))
@@ -522,7 +525,7 @@ class ScriptedMemory:
             dut.m_axi_arready.value = int(random.random() >= self.pause)
             dut.m_axi_awready.value = int(random.random() >= self.pause)
             dut.m_axi_wready.value = int(bool(self.writes) and random.random() >= self.pause)
-            r_show = bool(self.r_beats) and random.random() >= self.pause
+            r_show = bool(self.r_beats) and not self.hold and random.random() >= self.pause
             dut.m_axi_rvalid.value = int(r_show)
             if r_show:
                 ident, data, code, last = self.r_beats[0]
@@ -530,7 +533,7 @@ class ScriptedMemory:
                 dut.m_axi_rdata.value = data
                 dut.m_axi_rresp.value = code
                 dut.m_axi_rlast.value = int(last)
-            b_show = bool(self.b_queue) and self.b_queue[0][0] <= cycle and \
+            b_show = bool(self.b_queue) and self.b_queue[0][0] <= cycle and not self.hold and \
                 random.random() >= self.pause
             dut.m_axi_bvalid.value = int(b_show)
             if b_show:
@@ -544,6 +547,10 @@ class ScriptedMemory:
             w_fire = dut.m_axi_wvalid.value == 1 and dut.m_axi_wready.value == 1
             r_fire = r_show and dut.m_axi_rready.value == 1
             b_fire = b_show and dut.m_axi_bready.value == 1
+            if r_fire and self.r_beats[0][3]:
+                self.r_last_cycles.append(cycle)
+            if b_fire:
+                self.b_cycles.append(cycle)
             if ar_fire:
                 ar = (int(dut.m_axi_araddr.value), int(dut.m_axi_arid.value),
                       int(dut.m_axi_arlen.value))
@@ -613,6 +620,38 @@ async def test_local_memory_errors(dut):
                       for n in range(request.len + 1)]
             assert stored == request.data, "write data not in memory"
     assert seen == {RSP_OKAY, RSP_SLVERR, RSP_DECERR}
+
+
+@cocotb.test()
+async def test_late_drops_back_to_back(dut):
+    """Late R and B responses in the same consecutive cycles are each counted."""
+    bench = Bench(dut, ram=False)
+    memory = ScriptedMemory(dut)
+    memory.hold = True
+    cocotb.start_soon(memory.run())
+    await bench.start()
+    epoch = 16
+    dut.local_epoch_ticks.value = epoch
+    dut.tick.value = 1
+    reads = [read_request(bench, 11, tag, length=0) for tag in range(3)]
+    writes = [write_request(bench, 12, tag, length=0) for tag in range(3)]
+    for request in reads + writes:
+        bench.send(request)
+    for _ in range(40 * epoch + 300):
+        await RisingEdge(dut.clk)
+    assert bench.timeouts == 6, f"{bench.timeouts} local timeouts of 6"
+    assert len(bench.responses) == 6
+    assert len(memory.r_beats) == 3 and len(memory.b_queue) == 3
+
+    memory.hold = False
+    await bench.wait_idle()
+    for _ in range(20):
+        await RisingEdge(dut.clk)
+    first = memory.r_last_cycles[0]
+    assert memory.r_last_cycles == [first, first + 1, first + 2], memory.r_last_cycles
+    assert memory.b_cycles == [first, first + 1, first + 2], memory.b_cycles
+    assert len(bench.responses) == 6, "a late response was sent"
+    assert bench.late_drops == 6, f"{bench.late_drops} late drops counted of 6"
 
 
 AXI_VALIDS = ("m_axi_arvalid", "m_axi_awvalid", "m_axi_wvalid")

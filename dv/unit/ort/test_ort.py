@@ -21,7 +21,7 @@ EVT_FIELDS = [("rsp_claimed", 1), ("rsp_late", 1), ("rsp_stale", 1), ("rsp_dupli
               ("rsp_malformed", 1), ("timeout_abort", 2), ("dest_abort", 2), ("not_sent", 3),
               ("local_unsupported", 1), ("local_decode", 1), ("local_dest_failed", 1),
               ("local_tags_quarantined", 1), ("inbound_dropped", 1), ("cpl_local_timeout", 1),
-              ("cpl_late_dropped", 1), ("drain_timeout", 1), ("dest_suspect", 1),
+              ("cpl_late_dropped", 2), ("drain_timeout", 1), ("dest_suspect", 1),
               ("dest_failed", 1), ("drain_done", 1)]
 
 
