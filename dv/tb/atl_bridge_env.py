@@ -568,13 +568,25 @@ class MasterMonitor:
                 self.env.fail(f"m_axi WLAST={last} on beat {index} of {request.beats} at cycle {cycle}")
 
 
+def known_value(signal_value, may_be_unknown=0):
+    """The value of a bus, with the unknown bits that may_be_unknown allows read as 0."""
+    text = str(signal_value)
+    unknown = 0
+    for index, bit in enumerate(reversed(text)):
+        if bit not in "01":
+            unknown |= 1 << index
+    if unknown & ~may_be_unknown:
+        raise ValueError(f"unknown bits {unknown:#x} in {text}")
+    return int("".join(bit if bit in "01" else "0" for bit in text), 2)
+
+
 class ApbProbe:
     """APB4 accesses driven by hand, returning data, PSLVERR and the wait states."""
 
     def __init__(self, dut):
         self.dut = dut
 
-    async def access(self, addr, write=False, data=0, strobe=0xF, limit=64):
+    async def access(self, addr, write=False, data=0, strobe=0xF, limit=64, may_be_unknown=0):
         dut = self.dut
         dut.apb_psel.value = 1
         dut.apb_penable.value = 0
@@ -589,7 +601,7 @@ class ApbProbe:
         while True:
             await FallingEdge(dut.clk)
             if int(dut.apb_pready.value):
-                value = int(dut.apb_prdata.value)
+                value = known_value(dut.apb_prdata.value, may_be_unknown)
                 error = bool(int(dut.apb_pslverr.value))
                 break
             waits += 1
@@ -601,8 +613,8 @@ class ApbProbe:
         dut.apb_penable.value = 0
         return value, error, waits
 
-    async def read(self, addr):
-        return await self.access(addr)
+    async def read(self, addr, may_be_unknown=0):
+        return await self.access(addr, may_be_unknown=may_be_unknown)
 
     async def write(self, addr, data, strobe=0xF):
         return await self.access(addr, True, data, strobe)

@@ -99,7 +99,9 @@ async def test_regs_access(dut):
     # Access types, with one wait state on every plain access
     for name, access in table.items():
         offset = regs[name]
-        before, error, waits = await probe.read(offset)
+        # The map RAM is not reset, so an entry never written has unknown DEST bits
+        unknown = regs["TBL_DATA_DEST_MASK"] if name == "TBL_DATA" else 0
+        before, error, waits = await probe.read(offset, may_be_unknown=unknown)
         if error:
             env.fail(f"read of {name} ({access}) completed with PSLVERR")
         if name != "TBL_DATA" and waits != 1:
@@ -166,7 +168,7 @@ async def test_regs_access(dut):
     if seen & 3 != 3:
         env.fail(f"class table entry 200 reads {seen:#x}, expected 3")
     await probe.write(regs["TBL_INDEX"], 8)
-    seen, _, _ = await probe.read(regs["TBL_DATA"])
+    seen, _, _ = await probe.read(regs["TBL_DATA"], may_be_unknown=regs["TBL_DATA_DEST_MASK"])
     if seen & (1 << 10):
         env.fail(f"map entry 8 is valid after reset ({seen:#x})")
     env.check_errors()

@@ -411,8 +411,7 @@ module atl_ingress_pipe #(
   end
 
   assign tbl.ack = tbl_busy;
-  // An entry that is not valid reads as zero, because its RAM word may never have been written
-  assign tbl.ack_rdata = tbl_sel_q ? 16'(tbl_class_q) : (tbl_valid_q ? 16'({1'b1, map_rdata}) : '0);
+  assign tbl.ack_rdata = tbl_sel_q ? 16'(tbl_class_q) : 16'({tbl_valid_q, map_rdata});
 
   // Stage 2 map entry and class
 

@@ -441,8 +441,10 @@ module atl_regs #(
       tbl_index_q <= '0;
       tbl_sel_q   <= 1'b0;
     end else if (write_fire && (addr == ADDR_TBL_INDEX)) begin
-      tbl_index_q <= write_strobed[9:0];
-      tbl_sel_q   <= write_strobed[16];
+      tbl_index_q <= 10'(merge_bytes(32'(tbl_index_q), apb_pwdata, apb_pstrb));
+      if (apb_pstrb[2]) begin
+        tbl_sel_q <= apb_pwdata[16];
+      end
     end
   end
 
@@ -511,7 +513,7 @@ module atl_regs #(
     if (!rst_n) begin
       dest_sel_q <= '0;
     end else if (write_fire && (addr == ADDR_DEST_SEL)) begin
-      dest_sel_q <= write_strobed[DEST_W-1:0];
+      dest_sel_q <= DEST_W'(merge_bytes(32'(dest_sel_q), apb_pwdata, apb_pstrb));
     end
   end
 

@@ -778,6 +778,19 @@ async def table_readback_and_reset(dut):
     assert harness.completions[-1][1] == ERR_DECODE
 
 
+@cocotb.test()
+async def map_readback_with_valid_clear(dut):
+    harness = await start(dut, default_map=False)
+    for window in (3, 551, 1023):
+        harness.map_window(window, 0x02A)
+        harness.map_window(window, 0x142, valid=0)
+        harness.tbl.append((0, 0, window, 0))
+        harness.map_window(window, 0x142)
+        harness.tbl.append((0, 0, window, 0))
+    await harness.settle()
+    answers = [int(answer) for answer in harness.tbl_answers[-6:]]
+    assert answers == [0x142, (1 << 10) | 0x142] * 3, [hex(answer) for answer in answers]
+
 def expected_outcome(req, failed_windows, invalid_windows):
     """Local error code of a request, or None for a link request, from the specification's rules."""
     page_end = (req.addr % 4096) + (req.length + 1) * 64
