@@ -24,9 +24,9 @@ The block registers ``rst_n`` before any unit sees it. In the cycles below, edge
    * - *m* + 1
      - The last edge at which the units are held in reset.
    * - *m* + 2
-     - The units leave reset together. ``s_axi_arready``, ``s_axi_awready``, ``s_axi_wready`` and ``tl_ready`` rise after this edge, and so does ``apb_pready`` for an access that is waiting. The outputs stay idle from edge *n* to edge *m* + 2 for a reset of any length.
+     - The units leave reset together. ``s_axi_arready``, ``s_axi_awready`` and ``tl_ready`` rise after this edge, and so does ``apb_pready`` for an access that is waiting. The outputs stay idle from edge *n* to edge *m* + 2 for a reset of any length.
 
-An access presented in the first cycle after ``rst_n`` rises waits for its ready and then completes normally, with the block in its reset state. An APB access that is still selected when the reset ends is answered as a new access. A link request waits in the table (pending, with its timer running) until software has written a session. If ``lp_ack`` is still high when the reset ends, the block treats the link as leaving low power: it allocates no link request and sends nothing until ``lp_ack`` has fallen, so an AXI request can wait at its ready until then.
+An access presented in the first cycle after ``rst_n`` rises waits for its ready and then completes normally, with the block in its reset state. An APB access that is still selected when the reset ends is answered as a new access. A link request waits in the table (pending, with its timer running) until software has written a session. If ``lp_ack`` is still high when the reset ends, the block treats the link as leaving low power. It allocates nothing, local requests included, and sends nothing until ``lp_ack`` has fallen, so an AXI request can wait at its ready until then.
 
 In the bridge build the AXI slave of local memory must be reset together with the block, from the same ``rst_n``. Otherwise a response to a request that the completer issued before the reset could come back on an AXI ID that a new request uses, and would be taken for its answer. AXI requires the same of both ends of any channel.
 
@@ -88,7 +88,7 @@ A W beat is taken no earlier than the cycle in which its AW is taken. The first 
 APB4 slave
 ~~~~~~~~~~
 
-``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12), ``apb_pwdata`` (32), ``apb_pstrb`` (4), ``apb_pprot`` (3) in, and ``apb_prdata`` (32), ``apb_pready``, ``apb_pslverr`` out. An access to an unmapped offset completes with ``apb_pslverr``. The three outputs come from flops, so every access takes at least one wait state. Accesses to the address map, the class table and the destination command register can wait longer. The wait states are listed in `APB access`_ and the registers in `Register map`_.
+``apb_psel``, ``apb_penable``, ``apb_pwrite``, ``apb_paddr`` (12), ``apb_pwdata`` (32), ``apb_pstrb`` (4), ``apb_pprot`` (3) in, and ``apb_prdata`` (32), ``apb_pready``, ``apb_pslverr`` out. An access to an unmapped offset completes with ``apb_pslverr``. The three outputs come from flops, so every access takes at least one wait state. Accesses to the address map and the class table wait longer. The wait states are listed in `APB access`_ and the registers in `Register map`_.
 
 Link port
 ~~~~~~~~~
@@ -299,7 +299,7 @@ Message header
      - addr
      - Offset inside the destination's window (requests), zero in responses
 
-A response echoes tag, gen, session, class and len of its request, has src set to the responder and dst to the requester.
+A response echoes tag, gen, session, class and len of its request, has src set to the responder and dst to the requester. In responses prot is 0, read and write responses carry marker 0, and a drain answer has status 0 and len 0.
 
 Messages, lanes and virtual channels
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -341,7 +341,7 @@ Messages never interleave on a lane. Order within a VC is the order of first bea
 Credits and tl_ready
 ~~~~~~~~~~~~~~~~~~~~
 
-Credits are counted in beats per VC. A message starts only when its VC holds credits for all its beats, and a header-lane message costs one VC 0 credit. The link layer returns TX credits on ``lk_tx_credit_vc0`` and ``lk_tx_credit_vc1``, and the block returns one RX credit per beat it has consumed on ``tl_rx_credit_vc0`` and ``tl_rx_credit_vc1``. The link layer never sends more beats than it holds credits for, so the RX lanes have no ready signal. The block's receive depths are 32 beats on VC 0 and 64 beats on VC 1.
+Credits are counted in beats per VC. A message starts only when its VC holds credits for all its beats, and a header-lane message costs one VC 0 credit. The link layer returns TX credits on ``lk_tx_credit_vc0`` and ``lk_tx_credit_vc1``, and the block returns one RX credit per beat it has consumed on ``tl_rx_credit_vc0`` and ``tl_rx_credit_vc1``. The link layer never sends more beats than it holds credits for, so the RX lanes have no ready signal. The beats of one received message may come with idle cycles between them. The block's receive depths are 32 beats on VC 0 and 64 beats on VC 1.
 
 The block keeps one VC 0 credit back from data-lane writes so that a read request can start on the header lane in the same cycle. A write therefore starts when VC 0 holds its beats plus one. The link layer must advertise at least 6 VC 0 credits and 4 VC 1 credits, or a 4-beat write or response could never start.
 
@@ -354,29 +354,37 @@ Every link request holds one of 512 tags from allocation until its response or a
 
 The session is a 4-bit value that software writes after every reset. It is put into every request at send time and must be echoed in every response. Link requests are not sent while the session is invalid. Software must write a value that differs from the one used before the reset, and must not reuse a session value until every destination used under it has since answered a drain marker, because generations restart at reset.
 
-A response is claimed when its tag is outstanding, its gen and session match, its source is the request's destination, and its type and length fit the request (a read OKAY has len+1 beats and the request's len, an error read response has one beat, a write response one beat). Every other response is dropped whole and counted:
+A response is claimed when its tag is outstanding, its gen and session match, its source is the request's destination, and its type and length fit the request (a read OKAY has len+1 beats and the request's len, an error read response has one beat, a write response one beat). Every other response is dropped whole and counted. The table is read from the top, and the first row that applies gives the outcome.
 
 .. list-table::
    :header-rows: 1
 
-   * - Response to
+   * - Response
      - Outcome
      - Counter
-   * - Outstanding tag, all fields match
-     - claimed, returned on AXI
-     - claimed
-   * - Quarantined tag, gen, session and source match
-     - late: the tag leaves quarantine, the data is dropped
-     - late
-   * - Gen or session differs
-     - dropped
-     - stale
-   * - Gen and session match, tag neither outstanding nor quarantined
-     - dropped
-     - duplicate
-   * - Type, length or source does not fit, or an unknown type
+   * - Unknown type (any type but 4, 5 and 6)
      - dropped
      - malformed
+   * - Gen differs from the tag's, or session from the current one (also while no session is valid)
+     - dropped
+     - stale
+   * - To an outstanding tag, with source, type and length that fit
+     - claimed, returned on AXI
+     - claimed
+   * - To an outstanding tag, otherwise
+     - dropped
+     - malformed
+   * - To a quarantined tag, with the source of its request, whatever the type and length
+     - late: the tag leaves quarantine, the data is dropped
+     - late
+   * - To a quarantined tag, otherwise
+     - dropped
+     - malformed
+   * - To any other tag, whatever the source
+     - dropped
+     - duplicate
+
+Drain answers (type 6) are judged as `Destination health`_ gives.
 
 The generation catches a duplicate or late response only while its tag has been allocated fewer than 16 times since the response's own request. The link layer and the remote node must therefore never deliver a copy of a response after its tag could have been reused 16 times, which at the smallest T means never more than 16 x 1.25T after the request.
 
@@ -392,11 +400,11 @@ A request that times out before it was sent (no credit or no session) completes 
 Destination health
 ------------------
 
-Each destination node is HEALTHY, SUSPECT, FAILED or DRAINING and has a 4-bit strike counter. A successful timeout adds a strike and a claimed response clears the destination's strikes. At SUSPECT_THRESHOLD strikes the destination becomes SUSPECT (status and interrupt only) and at FAIL_THRESHOLD strikes it becomes FAILED. Software can force FAILED through the destination command register.
+Each destination node is HEALTHY, SUSPECT, FAILED or DRAINING and has a 4-bit strike counter. A successful timeout adds a strike. A claimed response clears the strikes and returns a SUSPECT destination to HEALTHY. FAIL_THRESHOLD takes precedence, so a destination becomes FAILED when a strike leaves it at or above FAIL_THRESHOLD, whatever SUSPECT_THRESHOLD is, and it becomes SUSPECT (counted, with its interrupt) only when a strike leaves it at or above SUSPECT_THRESHOLD and below FAIL_THRESHOLD. SUSPECT changes nothing else. A threshold of 0 is never reached, and a FAILED or DRAINING destination still counts strikes but does not change state by them. The strike counter stops at 15. Software can force FAILED through the destination command register.
 
 When a destination becomes FAILED, every request it holds completes on AXI: pending requests with NOT_SENT and outstanding ones with DEST_ABORT_READ or DEST_ABORT_WRITE_UNKNOWN (then quarantined). With 512 64 B requests outstanding to it, all complete within 1,500 cycles. New requests to a FAILED or DRAINING destination complete at once with DEST_FAILED. One error log record is written per failure, not one per aborted request.
 
-Software starts a drain on a FAILED destination once its abort walk has finished (the status register shows it). The destination becomes DRAINING and a drain marker is sent behind every earlier request. Up to four drains can be in flight. The drain answer, which the completer sends only after every earlier request from this source has been answered, releases the destination's quarantined tags, and the destination returns to HEALTHY with no strikes once they are all released. A drain that gets no answer within DRAIN_TIMEOUT ticks, not counting the ticks from the rise of ``lp_req`` until ``lp_ack`` has fallen again, returns the destination to FAILED, is logged and raises an interrupt. Late responses that arrive while a destination is DRAINING release their own tags as usual. A drain answer is accepted only from the drained destination, with the marker number of a drain in flight and the current session. Any other drain answer, for example one that arrives after its drain timed out, is dropped and counted in CNT_DRAIN_DROPPED.
+Software starts a drain on a FAILED destination once its abort walk has finished (the status register shows it). The destination becomes DRAINING and a drain marker is sent behind every earlier request. Up to four drains can be in flight. The drain answer, which the completer sends only after every earlier request from this source has been answered, releases the destination's quarantined tags, and the destination returns to HEALTHY with no strikes once they are all released. DRAIN_TIMEOUT counts from the START_DRAIN command. A drain that gets no answer within DRAIN_TIMEOUT ticks, not counting the ticks from the rise of ``lp_req`` until ``lp_ack`` has fallen again, returns the destination to FAILED. A drain that times out writes one record and counts and interrupts as a drain timeout only, not as a new failure. Late responses that arrive while a destination is DRAINING release their own tags as usual. A drain answer is accepted only from the drained destination, with the marker number of a drain in flight and the current session. Any other drain answer, for example one that arrives after its drain timed out, is dropped and counted in CNT_DRAIN_DROPPED.
 
 When a request is judged
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -471,18 +479,32 @@ A request that has been waiting behind the one that goes is allocated in the nex
 Completer
 ---------
 
-In the bridge build, inbound requests on VC 0 go to the AXI4 master. The master address is LOCAL_BASE plus the message address, the AXI ID is the low eight bits of the source node, the length is the message's, and the size is 64 B. One source's requests therefore reach local memory in the order they were sent, and each response goes back as one VC 1 message with the request's tag, gen, session, class and len. Up to 256 requests are in flight. When none can be taken, VC 0 credits are held back, which stalls only requests.
+In the bridge build, inbound requests on VC 0 go to the AXI4 master. The master address is LOCAL_BASE plus the message address, the AXI ID is the low eight bits of the source node, the length is the message's, and the size is 64 B. The burst is INCR, AxLOCK and AxCACHE are 0, and AxPROT is the message's prot. One source's requests therefore reach local memory in the order they were sent, and each response goes back as one VC 1 message with the request's tag, gen, session, class and len. A read answer carries the status of its first local beat that is not OKAY, without data. Up to 256 requests are in flight. When none can be taken, VC 0 credits are held back, which stalls only requests. The completer also tracks up to four drain markers. A marker that finds all four trackers open waits at the head of the VC 0 receive queue, so every request behind it waits too, even with slots free, until the send stage has taken one of the four answers.
 
-A request that gets no local response within its local timeout is answered with status 3, which the requester reports as REMOTE_TIMEOUT. With a local epoch of E = LOCAL_EPOCH_TICKS x TIMEBASE_DIV cycles, which must be at least 16 cycles, the answer leaves between 32E and 33E + 256 cycles after the request arrived, because a sweep of the 256 slots takes 256 cycles. At E = 105 that is within 1.1 times 32E. Its late local response is dropped when it arrives.
+A request that gets no local response within its local timeout is answered with status 3, which the requester reports as REMOTE_TIMEOUT. The local timeout counts from the cycle in which the completer takes the request from the VC 0 receive queue, not from its arrival at the port. With a local epoch of E = LOCAL_EPOCH_TICKS x TIMEBASE_DIV cycles, which must be at least 16 cycles, the status 3 answer is queued between 32E and 33E + 256 cycles after that cycle, because a sweep of the 256 slots takes 256 cycles. It reaches the TX port 4 cycles after it is queued when no other answer of the completer is being sent. At E = 105 the answer is queued between 3,360 and 3,721 cycles after the request was taken. These bounds hold while VC 1 has credit and the data lane is not carrying a request message, because messages never interleave on a lane. The late local response of such a request is dropped when it arrives.
 
-The local timeout of a request runs until its local answer is queued to leave. An answer taken from local memory first waits in an input register of two entries for each of R and B, and moves on only while the completer has room for it: 16 chunks of four beats for read data, and eight places for write answers. The send stage takes up to two more messages ahead of the link. While VC 1 holds too little credit, the queued answers wait. The completer then holds at most 16 read answers and ten write answers, and two more beats of each kind in its input registers, and lowers RREADY or BREADY. The requests whose answers are not queued keep ageing, one whose answer waits in an input register included, so they can time out. At most four status 3 answers wait in the timer's queue, besides those that the send stage has taken, and while four wait there, the timer marks no further request. So after such a stall, a request older than its local timeout is answered either with status 3 or with its local answer, whichever is queued first. The bounds above hold while VC 1 has credit for the completer's answers. Either way every request is answered exactly once, and a local answer that comes after its status 3 is dropped and counted in CNT_CPL_LATE_DROPPED.
+The local timeout of a request runs until its local answer is queued to leave. An answer taken from local memory first waits in an input register of two entries for each of R and B, and moves on only while the completer has room for it: 16 chunks of four beats for read data, and eight places for write answers. The send stage takes up to two more messages ahead of the link. While VC 1 holds too little credit, the queued answers wait. The completer then holds at most 16 read answers and ten write answers, and two more beats of each kind in its input registers, and lowers RREADY or BREADY. The requests whose answers are not queued keep ageing, one whose answer waits in an input register included, so they can time out. At most four status 3 answers wait in the timer's queue, besides those that the send stage has taken, and while four wait there, the timer marks no further request. So after such a stall, a request older than its local timeout is answered either with status 3 or with its local answer, whichever is queued first. Either way every request is answered exactly once, and a local answer that comes after its status 3 is dropped and counted in CNT_CPL_LATE_DROPPED.
 
 A drain marker is answered once every request from the marker's source that arrived before it has been answered, and the answer goes out behind those responses. An inbound VC 0 message of any other type is taken and dropped. The requester build drops inbound VC 0 messages and counts them.
 
 Low power
 ---------
 
-When no tag is pending, outstanding or quarantined, every queue is empty, no drain is in flight and the completer is idle, for IDLE_CYCLES consecutive cycles, the block raises ``lp_req``. IDLE_CYCLES = 0 keeps the block out of low power. The link layer raises ``lp_ack`` once it is in its low-power state. The handshake has four phases: ``lp_req`` falls only after ``lp_ack`` has risen, and nothing is sent until ``lp_ack`` has fallen again. Nothing is allocated or sent from the rise of ``lp_req`` until ``lp_ack`` has fallen again. Any AXI request, RX beat, busy completer slot, drain in flight (such as one that software starts while ``lp_req`` is high) or waiting TX message makes the block drop ``lp_req``. The link layer can also leave on its own by dropping ``lp_ack``, after which ``lp_req`` falls too. An inbound request that arrives in any cycle of the handshake is answered once ``lp_ack`` has fallen.
+When no tag is pending, outstanding or quarantined, every queue is empty, no drain is in flight and the completer is idle, for IDLE_CYCLES consecutive cycles, the block raises ``lp_req``. IDLE_CYCLES = 0 keeps the block out of low power. Records in the error log do not hold off ``lp_req``. The link layer raises ``lp_ack`` once it is in its low-power state. The handshake has four phases: ``lp_req`` falls only after ``lp_ack`` has risen, and nothing is sent until ``lp_ack`` has fallen again. Nothing is allocated or sent from the rise of ``lp_req`` until ``lp_ack`` has fallen again. Any AXI request, RX beat, busy completer slot, drain in flight (such as one that software starts while ``lp_req`` is high) or waiting TX message makes the block drop ``lp_req``. The link layer can also leave on its own by dropping ``lp_ack``, and ``lp_req`` then falls in the next cycle. An inbound request that arrives in any cycle of the handshake is answered once ``lp_ack`` has fallen.
+
+The table gives the rise of ``lp_req`` after the last event at the ports for IDLE_CYCLES = N. A link request keeps the block busy for two cycles after its R or B handshake, until its tag is free again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Last event
+     - Cycles to the first cycle with ``lp_req`` high
+   * - R or B handshake of a link request
+     - N + 3
+   * - R or B handshake of a local completion, a beat on either TX lane, or an RX credit return
+     - N + 1
+
+An AXI request or an RX beat in the cycle before the rise stops it. One in the cycle of the rise or later is not counted, so ``lp_req`` still rises, and the event then wakes the block. A drain holds off ``lp_req`` from the cycle after the PREADY of its START_DRAIN, so a drain whose access completes in the cycle before the rise also meets it and then wakes the block. Once ``lp_ack`` is high, ``lp_req`` is low in the cycle after a wake event. A wake event that comes earlier takes effect in the first cycle with ``lp_ack`` high. For example, with IDLE_CYCLES = 8, a lone read whose R handshake is in cycle 100 raises ``lp_req`` in cycle 111. An AXI request presented in cycle 110 keeps ``lp_req`` low, and one presented in cycle 111 meets the rise. If ``lp_ack`` rises in cycle 114, that request makes ``lp_req`` low from cycle 115.
 
 Where requests meet
 -------------------
@@ -499,7 +521,7 @@ Where requests meet
    * - One AXI ID, a read and a write
      - Free order
    * - One address, two requests on different IDs
-     - Free order, both at the destination and at AXI. The block does not order requests by address.
+     - Sent on VC 0 in the order that `Requests at AXI`_ gives. The order at AXI is free, and the block does not order requests by address.
    * - One address, two requests on one ID
      - Two reads, or two writes, are sent in request order on VC 0 and performed in that order by the completer, because the link keeps order per VC and the completer's master uses one ID per source. A read and a write meet in free order, as `Requests at AXI`_ gives.
    * - One tag, a response and a timeout in the same cycle

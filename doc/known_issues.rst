@@ -66,10 +66,6 @@ Weaknesses
      - A listed row with an empty test covers every build of its make target. A target whose failures are all listed is not counted again when another of its builds ends without results, because the summary cannot tell which build failed the target.
    * - Read data slots and outstanding requests
      - Every read reserves one of 512 read data slots for each beat, so 512 requests can be outstanding only when they are 64 B reads. With 256 B reads the block holds 128, and every later request waits behind the one that finds too few slots (see the interface specification, Requests at AXI).
-   * - Completer answers to partly failed reads
-     - When local memory answers some beats of a read with an error and others with OKAY, the interface specification does not say which status the completer sends. The top-level range test accepts SLVERR or DECERR from a failing beat and rejects OKAY, and the completer's unit test expects the status of the single failing beat.
-   * - Completer answer fields
-     - The interface specification does not give the protection bits of a response, the marker field of read and write responses, or the status of a drain answer, so the top-level check of the completer's answers leaves these bits out.
    * - Completer fault seen only in its unit test
      - Mutant m26 in the completer is caught by the completer's unit tests alone. No top-level test fails on it.
    * - Register slice with skid entry and clock gate

@@ -16,8 +16,8 @@ are ignored. ``PREADY``, ``PSLVERR`` and ``PRDATA`` are driven from flops, so
 no access completes in its first access cycle. In that cycle the block decodes
 the address, performs the write and registers the read data, and ``PREADY``
 is high in the next one. A write takes effect exactly once, in the cycle
-before ``PREADY``, however long the master holds the transfer. Two kinds of
-access wait longer.
+before ``PREADY``, however long the master holds the transfer. Table accesses
+wait longer.
 
 .. list-table::
    :header-rows: 1
@@ -28,21 +28,21 @@ access wait longer.
    * - Any register other than those below, and an unmapped offset
      - 1
    * - Read or write of ``TBL_DATA``
-     - c + 2, where the ingress holds the table request for c cycles (1 or more)
-   * - Write of ``DEST_CMD`` while no health command is busy
-     - 1
-   * - Write of ``DEST_CMD`` while the previous command is busy
-     - d + 2, where the busy command finishes d cycles after the first access
-       cycle (0 or more)
+     - c + 2, where the ingress holds the table request for c cycles (2 or more)
+   * - Write of ``DEST_CMD``
+     - 1, because the previous command has always finished (see `Health
+       commands`_)
 
-For example, a ``TBL_DATA`` read whose table request is answered in the first
-cycle it is presented sees ``PREADY`` in its fourth access cycle. ``PRDATA``
-holds the last read value between transfers and is meaningful only while
-``PREADY`` is high on a read.
+For example, with an idle ingress the table request is held for two cycles,
+so a ``TBL_DATA`` access sees ``PREADY`` in its fifth access cycle (four wait
+states). ``PRDATA`` holds the last read value between transfers and is
+meaningful only while ``PREADY`` is high on a read.
 
 An address that is not in the map below completes with ``PSLVERR`` high. Its
-write has no effect and its read returns 0. A write to a read-only register is
-ignored without an error, and a read of a write-only register returns 0.
+write has no effect and its read returns 0. Bits outside the fields of a
+register read as 0, and writes to them are ignored. A write to a read-only
+register is ignored without an error, and a read of a write-only register
+returns 0.
 
 ``PSTRB`` selects the bytes that a write changes in a plain register. For the
 registers that start an action (``TBL_DATA``, ``DEST_CMD``, ``INT_STATUS``,
@@ -271,17 +271,21 @@ access`_).
 
 For example, to send window 5 to destination 0x2A, software writes 5 to
 ``TBL_INDEX`` and 0x42A to ``TBL_DATA``. Reset clears every ``VALID`` bit and
-sets every AXI ID to class 0. The ``DEST`` fields are not reset and read back
-whatever the map RAM holds until they are written.
+sets every AXI ID to class 0. A write stores ``DEST`` whatever its ``VALID``
+bit, and a read returns the stored ``DEST`` with the ``VALID`` bit, so software
+can stage a destination and set ``VALID`` later by read-modify-write. The
+``DEST`` fields are not reset and read back whatever the map RAM holds until
+they are written.
 
 Health commands
 ---------------
 
-A write to ``DEST_CMD`` sends one command to the health manager. ``BUSY``
-reads as 1 from the write until the health manager has finished the command,
-and ``REFUSED`` then tells whether the command did not apply. A second write while ``BUSY`` is
-set waits with ``PREADY`` low, so software may also write commands back to
-back and poll only at the end.
+A write to ``DEST_CMD`` sends one command to the health manager, and
+``REFUSED`` tells whether the command did not apply. Every command finishes
+within two cycles of its write, so ``BUSY`` is 1 only in the cycle in which
+the write's ``PREADY`` is high and in the cycle after. An access that follows
+the write never finds ``BUSY`` set and reads the ``REFUSED`` of that command,
+so software can write commands back to back without polling ``BUSY``.
 
 .. list-table::
    :header-rows: 1
@@ -315,8 +319,8 @@ Event counters
 
 Each counter is 32 bits, counts up and stops at 0xFFFFFFFF. An event shows
 in its counter two cycles after the unit's pulse. Several units can report
-the same event in one cycle, and a 2-bit field (the two abort lanes) adds up
-to 2 a cycle, so a counter can grow by more than one a cycle. A write to
+the same event in one cycle, and a 2-bit field (the two abort lanes, or the
+completer's R and B channels) adds up to 2 a cycle, so a counter can grow by more than one a cycle. A write to
 ``CNT_CLEAR`` sets every counter to the events of that same cycle, so no event
 is lost around a clear.
 
@@ -400,9 +404,11 @@ Error log
 The table and the health manager each write a record for an error that
 software should see. The table writes one for every timeout abort, and the
 health manager one for every destination failure and every drain that timed
-out. The log holds 8 records in order of arrival. When both sources write in
-the same cycle, the table's record goes first. A record is readable one cycle
-after its write.
+out. A health manager record has code DEST_FAILED, the destination in
+``LOG_DEST`` and zero in every other field, for a failure and for a drain
+that timed out. The log holds 8 records in order of arrival. When both
+sources write in the same cycle, the table's record goes first. A record is
+readable one cycle after its write.
 
 Software reads ``LOG_STATUS``, then the oldest record through ``LOG_INFO``,
 ``LOG_DEST``, ``LOG_ADDR_LO`` and ``LOG_ADDR_HI`` in any order, and writes

@@ -156,11 +156,11 @@ async def test_regs_access(dut):
         if (write_waits, read_waits) != (1, 1):
             env.fail(f"unmapped offset {offset:#x} took {write_waits} and {read_waits} wait states, expected 1")
 
-    # The table port takes c + 2 wait states with c at least 1
+    # The table port takes c + 2 wait states with c at least 2
     await probe.write(regs["TBL_INDEX"], 7)
     _, _, waits = await probe.write(regs["TBL_DATA"], (1 << 10) | 0x2A)
     seen, _, read_waits = await probe.read(regs["TBL_DATA"])
-    if seen & 0x7FF != (1 << 10) | 0x2A or waits < 3 or read_waits < 3:
+    if seen & 0x7FF != (1 << 10) | 0x2A or waits < 4 or read_waits < 4:
         env.fail(f"TBL_DATA map entry 7 reads {seen:#x} after {waits} and {read_waits} wait states")
     await probe.write(regs["TBL_INDEX"], (1 << 16) | 200)
     await probe.write(regs["TBL_DATA"], 3)
