@@ -89,4 +89,4 @@ Weaknesses
    * - Order of local tokens under a timing fault
      - ``test_local_token_goes_to_the_oldest`` checks which waiting request takes a returned token, not when. A token returned a cycle early or late passes it, and is caught by the exact waits of ``test_local_tokens_at_the_edge`` and by ``atl_credit_chk``.
    * - Latencies without a number in the specification
-     - The interface specification gives no cycle count for some waits, so the tests allow a margin there: from the last port event to the start of the idle count (``test_power`` allows 40 cycles, and the rise came 3 cycles after IDLE_CYCLES in every run), from the RX port to the matcher and from an abort to AXI near a timeout (the reference model accepts either outcome there), the allocation of a request behind a backlog when its destination fails (``DEST_FAILED`` is accepted for requests taken up to 32 cycles before FORCE_FAIL in the fault tests), the fall of ``lp_req`` after START_DRAIN (100 cycles in ``test_drain_power``) and the length of a release walk (3,000 cycles in ``test_health``).
+     - The interface specification gives no cycle count for some waits, so the tests allow a margin there: from the RX port to the matcher and from an abort to AXI near a timeout (the reference model accepts either outcome there), the allocation of a request behind a backlog when its destination fails (``DEST_FAILED`` is accepted for requests taken up to 32 cycles before FORCE_FAIL in the fault tests) and the length of a release walk (3,000 cycles in ``test_health``). Nor does it give the rise of ``lp_req`` when no port event has come since the link layer left low power on its own, so ``test_power`` then checks only that the rise comes no sooner than IDLE_CYCLES + 1 cycles after the last busy cycle. What a write of IDLE_CYCLES does to a count under way is not given either, and a rise counted from an event before such a write is not judged.

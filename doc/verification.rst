@@ -193,7 +193,7 @@ To hit a response and a timeout in the same cycle we do not need to see inside t
      - second-review cases 1, 3, 4, 5 and 6 (case 6 with RREADY high one cycle in four, which the timeout bound does not assume)
      - second review
 
-Two more modules run on the requester build. ``make test_due_fail`` runs the first two tests below and ``make test_drain_power`` the other two.
+Two more modules run on the requester build. ``make test_due_fail`` runs the first two tests below and ``make test_drain_power`` the other four.
 
 .. list-table::
    :header-rows: 1
@@ -206,10 +206,13 @@ Two more modules run on the requester build. ``make test_due_fail`` runs the fir
      - exactly one completion, with either the timeout code or the DEST_ABORT code and nothing else, and the counters, strikes, log records and quarantine that go with that code, the late response releasing the tag, and both outcomes seen around the meeting cycle
    * - ``test_drain_low_power_slow_wake``
      - START_DRAIN on a failed, idle destination while ``lp_req`` and ``lp_ack`` are high, with a link that takes twice the drain timeout (DRAIN_TIMEOUT 600 ticks) to drop ``lp_ack``
-     - ``lp_req`` falls within 100 cycles of START_DRAIN, the marker goes out after the wake-up, its answer ends the drain (HEALTHY, ``CNT_DRAIN_DONE`` 1, no timeout, no log record) and reads to the destination then succeed
+     - ``lp_req`` is low from the second cycle after the PREADY of START_DRAIN, the marker goes out after the wake-up, its answer ends the drain (HEALTHY, ``CNT_DRAIN_DONE`` 1, no timeout, no log record) and reads to the destination then succeed
    * - ``test_drain_low_power_wake_within_timeout``
      - the same with a wake-up of half the drain timeout
      - the drain is answered and finishes
+   * - ``test_drain_ready_before_rise``, ``test_drain_ready_just_before_rise``
+     - a lone local read wakes the block at IDLE_CYCLES 16, and START_DRAIN on a failed, idle destination is driven so that its PREADY comes two cycles, or one cycle, before the rise of ``lp_req`` that the read's R handshake leads to (IDLE_CYCLES + 1 cycles after it)
+     - with PREADY two cycles before, ``lp_req`` does not rise. With PREADY one cycle before, ``lp_req`` still rises when due and is low from the cycle after the first with ``lp_ack`` high. Either way the drain then ends as above
 
 ``make test_timeout``, ``make test_health`` and ``make test_review`` run the three modules, and ``make timeout_window`` and ``make fail_target`` the two targets.
 
@@ -284,13 +287,16 @@ A third set of tests runs on ``atl_bridge_top`` as well. ``dv/tb/atl_bridge_env.
      - the throughput target in the bridge build while the completer serves remote 64 B reads at full rate, and without inbound traffic for comparison
      - throughput target, R16
    * - ``test_power_idle_entry``
-     - lp_req after IDLE_CYCLES quiet cycles at three settings
+     - lp_req after random traffic at IDLE_CYCLES 64, 300 and 16. In this and every other ``test_power`` test, each rise of lp_req must come exactly IDLE_CYCLES + 1 cycles after the last busy cycle, and none may come while a request, an inbound request or a quarantined tag is open. The last busy cycle is the last with an AXI request, an RX beat, a TX beat, an RX credit return or the R or B handshake of a local completion, or the second after the R or B handshake of a link request. lp_req must then fall in the cycle after the first AXI request or RX beat since its rise, or in the cycle after the first with lp_ack high if that is later, and in the cycle after the link layer drops lp_ack on its own if that comes first
+     - low power
+   * - ``test_power_last_events``
+     - at IDLE_CYCLES 8 and 24, a lone link read, link write, local read and local write (both DECODE), stale response and inbound read, each alone and each met by an AXI read and by an inbound read placed in the cycle before the rise it leads to and in the rise cycle. Before the rise, lp_req must stay low. In the rise cycle, lp_req rises and falls in the cycle after the first with lp_ack high. Each kind of last event that the interface specification lists in section Low power must set at least one rise, the TX beat only in the bridge build, where the completer answers
      - low power
    * - ``test_power_entry_inbound``, ``test_power_entry_axi``, ``test_power_exit``
      - an RX beat or an AXI request in every cycle of entry and exit, each answered, four-phase order kept, nothing sent while lp_req is high
      - R10
    * - ``test_power_single_requests_small_idle``
-     - at IDLE_CYCLES 1 and 2, single reads and writes started 0 to 20 cycles after the last response, with a normal and a slow wake-up. lp_req never rises while a request is between its handshake and its response, only after IDLE_CYCLES idle cycles, and a request delayed by the handshake waits no longer than what is left of it
+     - at IDLE_CYCLES 1 and 2, single reads and writes started 0 to 20 cycles after the last response, with a normal and a slow wake-up. lp_req rises IDLE_CYCLES + 3 cycles after the R or B handshake, stays low when the next request is presented in the cycle before that and falls in the cycle after lp_ack when it is presented in the rise cycle, and a request delayed by the handshake waits no longer than what is left of it
      - low power, A6
    * - ``test_power_link_leaves``, ``test_power_quarantine_holds``
      - the link layer leaving on its own, and a quarantined tag keeping the block out of low power
