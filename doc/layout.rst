@@ -70,7 +70,8 @@ delays depend on what the port connects to.
    :delim: |
 
    Wired to a port of the block (by pattern for each unit, as in synthesis) | 1,200 ps (40%)
-   ``rst_n`` and ``port_en``, from the flops of the reset register | 600 ps (20%)
+   ``rst_n``, from the unit's copy flop of the reset register | 600 ps (20%)
+   ``port_en``, gated at the top from the block's ``rst_n`` (Synthesis and timing, Port budgets of the units) | 1,700 ps
    Between two units | 1,500 ps (50%)
    Between two units, uneven split | the driver's share as the receiver's input delay, the rest as the driver's output delay
 

@@ -62,7 +62,8 @@ gets a min delay of 0, and the max delays follow these rules.
    :delim: |
 
    Wired to a port of the block (``axi.*`` of the ingress and the reorder buffer, ``tl_*``, ``lk_*``, ``lp_req`` and ``lp_ack`` of the link, ``apb_*`` and ``irq`` of the registers, ``m_axi.*`` of the completer, ``src_node``) | 40% of the period, as for the block
-   ``rst_n`` and ``port_en`` from the reset register | 20%, because the top drives them from flops
+   ``rst_n``, the unit's own copy flop of the reset register | 20%, because only the wire to the unit lies outside it
+   ``port_en``, the block's ``rst_n`` gated at the top with two flops of the reset register | 1,700 ps, which covers the block's 1,200 ps, about 125 ps for the gate at the slow corner and 350 ps for a buffered wire from the middle of one edge of the block to its far corners (about 800 um on M6), rounded up
    Between two units | 50%
    Between two units, listed as an uneven split | the driver's share given in its row, for both sides
 

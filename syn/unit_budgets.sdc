@@ -6,9 +6,12 @@
 # A port of the unit that is also a port of the block keeps the budget of
 # syn/atl.sdc (max 40% of the period). A port between two units gives each
 # side half the period, so the driver's output delay and the receiver's input
-# delay add up to one period. The interfaces below split it otherwise. The
-# reset and port enable from the top get 20%, because the top drives them
-# from flops. Every port gets a min delay of 0.
+# delay add up to one period. The interfaces below split it otherwise. A
+# unit's rst_n gets 20%, because it comes from its own copy flop of the reset
+# register at the top. port_en is the block's rst_n input gated at the top,
+# so it gets the block's 1,200 ps, about 125 ps for the gate at the slow
+# corner and 350 ps for a buffered wire across the block (about 800 um on
+# M6), 1,700 ps once rounded up. Every port gets a min delay of 0.
 
 # Unit ports wired straight to ports of the block
 set block_ports {
@@ -137,8 +140,8 @@ set uneven_splits {
   {atl_timeout   abort_wr.write         atl_ort       abort_write.write      46.0 through}
 }
 
-# Ports driven by the reset register of the top, which sends them from flops
-set top_ports {rst_n port_en}
+# Arrival of port_en at the unit
+set port_en_delay 1700
 
 # Half and half by default, the block's budget at its own ports
 set unit_inputs [all_inputs -no_clocks]
@@ -163,8 +166,11 @@ foreach {unit patterns} $block_ports {
   }
 }
 
-foreach port [get_ports -quiet $top_ports] {
+foreach port [get_ports -quiet rst_n] {
   set_input_delay -max [expr {0.2 * $clock_period}] -clock $port_clock $port
+}
+foreach port [get_ports -quiet port_en] {
+  set_input_delay -max $port_en_delay -clock $port_clock $port
 }
 
 # A driver port with several receivers takes the largest output delay

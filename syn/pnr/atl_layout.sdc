@@ -163,13 +163,24 @@ if {[dict exists $block_ports $unit]} {
 
 # Ports from the reset register at the top
 #
-# rst_n and port_en come straight from flops of the reset register, with
-# only the wire to the unit on that side, so we give that side 20% of the
-# period. Some units pass them on to a ready in the same cycle (rsp_match's
-# rx.ready, the completer's inb.ready), which under an even split would have
-# no time at all.
-foreach port [get_ports -quiet {rst_n port_en}] {
+# A unit's rst_n is its own copy flop of the reset register, with only the
+# wire to the unit on that side, so we give that side 20% of the period. Some
+# units pass it on to a ready in the same cycle (rsp_match's rx.ready, the
+# completer's inb.ready), which under an even split would have no time at all.
+#
+# port_en is the block's rst_n input gated at the top with two flops of the
+# reset register, so it arrives after the block's own input budget of
+# 1,200 ps, the AND gate (about 125 ps at the slow corner) and the wire to
+# the unit. We allow the wire 350 ps, which at the slow corner buffers about
+# 550 um at the average wire RC of the layout, or 800 um on M6. That reaches
+# the far corners of a block of some 550 um a side from the middle of one
+# edge. The sum is rounded up to 1,700 ps.
+set port_en_delay 1700
+foreach port [get_ports -quiet rst_n] {
   set_input_delay -max [expr {0.2 * $clock_period}] -clock clk_ports $port
+}
+foreach port [get_ports -quiet port_en] {
+  set_input_delay -max $port_en_delay -clock clk_ports $port
 }
 
 # Uneven splits. An output with several receivers takes the largest output
