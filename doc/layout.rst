@@ -143,6 +143,7 @@ All units run the stock flow for ASAP7 with the settings below. A setting
    ``IO_PLACER_H``, ``IO_PLACER_V`` | M4 and M5, for ``atl_link`` M4 and M6, M5 and M7 | The link interface has 6,574 ports. On two layers each way its die is sized by its cells, not by its pins.
    ``MACRO_PLACE_HALO``, ``MACRO_ROWS_HALO_X`` | 10 um by 4 um, rows 10 um clear of a macro's sides | Keeps the channel in front of the pin column free of cells and rows.
    ``POST_MACRO_PLACE_TCL`` | ``syn/pnr/macro_grid.tcl`` | Snaps each macro to the M5 track grid.
+   ``IO_CONSTRAINTS`` | ``syn/pnr/clock_pin.tcl`` | Places ``clk`` on M5 at the middle of the top edge. Left to the pin placer it can land near a corner, and the deeper tree from there widens the port clock's latency spread, which every port's hold padding must cover.
    ``PRE_GLOBAL_ROUTE_TCL``, ``MACRO_PIN_FENCE`` | ``syn/pnr/macro_pins.tcl``, ``all`` | Fences the macro pin columns on M5.
    ``PLACE_DENSITY``, ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` | 0.60, 0.50 for ``atl_rob``, ``atl_ort`` and ``atl_ingress``, 1 site | Lower density where the macros crowd the routing, and one site of padding to spread the small cells of wide selects.
    ``GLOBAL_PLACEMENT_ARGS`` | ``-routability_target_rc_metric 0.7 -routability_max_inflation_ratio 5`` | Swells the cells of crowded areas until the busiest 1% of the routing grid is at 70% of its capacity.

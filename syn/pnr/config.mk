@@ -67,6 +67,11 @@ export MACRO_PLACE_HALO = $(call unit_setting,MACRO_PLACE_HALO,10 4)
 export MACRO_ROWS_HALO_X = $(call unit_setting,MACRO_ROWS_HALO_X,10)
 export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_grid.tcl
 
+# The clock pin is placed at the middle of the top edge. Left to the pin
+# placer it landed near a corner of the completer, whose tree then grew by
+# some 100 ps, and the port clock's latency spread with it.
+export IO_CONSTRAINTS = $(PNR_DIR)clock_pin.tcl
+
 # The router left violations at the pin columns of mirrored macros in the
 # ingress, the reorder buffer and the completer, and a few between the vias
 # of neighbouring pins on the other side in the reorder buffer. Every pin
