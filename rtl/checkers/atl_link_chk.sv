@@ -1,7 +1,8 @@
-// Bound checker of atl_link: credits, lanes, RX depth and the low-power handshake
+// Bound checker of atl_link: credits, lanes, RX queues and the low-power handshake
 module atl_link_chk #(
-    parameter int unsigned RX_DEPTH_VC0 = 32,
-    parameter int unsigned RX_DEPTH_VC1 = 64
+    parameter bit          HAS_COMPLETER = 1'b0,
+    parameter int unsigned RX_DEPTH_VC0  = 32,
+    parameter int unsigned RX_DEPTH_VC1  = 64
 ) (
     input logic         clk,
     input logic         rst_n,
@@ -24,7 +25,15 @@ module atl_link_chk #(
     input logic         lp_ack,
     input logic         lp_block,
     input logic [ 15:0] rx_count_vc0,
-    input logic [ 15:0] rx_count_vc1
+    input logic [ 15:0] rx_count_vc1,
+    input logic         vc1_verdict_push,
+    input logic         vc1_verdict_room,
+    input logic [  1:0] out_valid,
+    input logic [  1:0] out_ready,
+    input logic [  1:0] out_sop,
+    input logic [  1:0] out_eop,
+    input logic [  3:0] out_beats_m1,
+    input logic [  5:0] out_mtype
 );
 
   import atl_pkg::*;
@@ -109,6 +118,64 @@ module atl_link_chk #(
   a_rx_vc1_depth :
   assert property (@(posedge clk) disable iff (!live) rx_count_vc1 <= 16'(RX_DEPTH_VC1));
 
+  // A verdict FIFO is sized for half its queue and never fills
+  a_rx_vc1_verdict_room :
+  assert property (@(posedge clk) disable iff (!live) vc1_verdict_push |-> vc1_verdict_room);
+
+  // The VC 0 queue frames its messages only in the bridge build
+  if (HAS_COMPLETER) begin : g_vc0_verdict
+    a_rx_vc0_verdict_room :
+    assert property (@(posedge clk) disable iff (!live)
+        u_rx.g_inbound.u_vc0.g_frame.verdict_push |-> u_rx.g_inbound.u_vc0.g_frame.verdict_room);
+  end
+
+  // Streams to the matcher (1) and the completer (0) carry whole messages, and
+  // a message that keeps a known type has exactly the beats it announces. On
+  // VC 0 a header-lane message can sit between the beats of a write.
+  for (genvar vc = 0; vc < 2; vc++) begin : g_out
+    logic       take;
+    logic       inner;
+    logic       beat;
+    logic       open_q;
+    logic       known_q;
+    logic [1:0] want_q;
+    logic [2:0] beats_q;
+
+    assign take  = out_valid[vc] && out_ready[vc];
+    assign inner = (vc == 0) && open_q && out_sop[vc] && out_eop[vc];
+    assign beat  = take && !inner;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        open_q <= 1'b0;
+      end else if (beat) begin
+        open_q <= !out_eop[vc];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (beat && out_sop[vc]) begin
+        known_q <= (out_mtype[3*vc+:3] != 3'd7);
+        want_q  <= out_beats_m1[2*vc+:2];
+        beats_q <= 3'd1;
+      end else if (beat) begin
+        beats_q <= beats_q + 3'd1;
+      end
+    end
+
+    a_out_starts_after_eop :
+    assert property (@(posedge clk) disable iff (!live) beat && !open_q |-> out_sop[vc]);
+    a_out_no_start_inside :
+    assert property (@(posedge clk) disable iff (!live) beat && open_q |-> !out_sop[vc]);
+    a_out_one_beat_known :
+    assert property (@(posedge clk) disable iff (!live)
+        take && out_sop[vc] && out_eop[vc] && (out_mtype[3*vc+:3] != 3'd7) |->
+        (out_beats_m1[2*vc+:2] == 2'd0));
+    a_out_real_beats :
+    assert property (@(posedge clk) disable iff (!live)
+        beat && !out_sop[vc] && out_eop[vc] && known_q |-> (beats_q == 3'(want_q)));
+  end
+
   // Ready and reset
   //
   // port_en clears every handshake output at the first edge of a reset, and
@@ -161,8 +228,9 @@ module atl_link_chk #(
 endmodule
 
 bind atl_link atl_link_chk #(
-    .RX_DEPTH_VC0(RX_DEPTH_VC0),
-    .RX_DEPTH_VC1(RX_DEPTH_VC1)
+    .HAS_COMPLETER(HAS_COMPLETER),
+    .RX_DEPTH_VC0 (RX_DEPTH_VC0),
+    .RX_DEPTH_VC1 (RX_DEPTH_VC1)
 ) u_link_chk (
     .clk             (clk),
     .rst_n           (rst_n),
@@ -185,5 +253,13 @@ bind atl_link atl_link_chk #(
     .lp_ack          (lp_ack),
     .lp_block        (lp_block),
     .rx_count_vc0    (16'(u_rx.count_vc0)),
-    .rx_count_vc1    (16'(u_rx.count_vc1))
+    .rx_count_vc1    (16'(u_rx.count_vc1)),
+    .vc1_verdict_push(u_rx.u_vc1.g_frame.verdict_push),
+    .vc1_verdict_room(u_rx.u_vc1.g_frame.verdict_room),
+    .out_valid       ({rsp.valid, inb.valid}),
+    .out_ready       ({rsp.ready, inb.ready}),
+    .out_sop         ({rsp.sop, inb.sop}),
+    .out_eop         ({rsp.eop, inb.eop}),
+    .out_beats_m1    ({rsp.beats_m1, inb.beats_m1}),
+    .out_mtype       ({3'(rsp.hdr.mtype), 3'(inb.hdr.mtype)})
 );

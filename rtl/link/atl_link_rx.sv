@@ -1,7 +1,9 @@
 // Receive side of the link port: one queue per VC and the credit return.
 // Every beat popped from a queue gives one credit back, and the full depth of
 // each queue is owed from reset, so it goes out as soon as tl_ready is high.
-// Each queue stores only the header fields that its reader uses.
+// Each queue stores only the header fields that its reader uses. A message of
+// several beats is passed on only once its last beat is in, so its reader
+// gets the real beat count with the first beat.
 module atl_link_rx #(
     parameter  bit          HAS_COMPLETER = 1'b1,
     parameter  int unsigned RX_DEPTH_VC0  = 32,
@@ -51,7 +53,6 @@ module atl_link_rx #(
   } rsp_fields_t;
 
   typedef struct packed {
-    logic              sop;
     logic              eop;
     rsp_fields_t       hdr;
     logic [DATA_W-1:0] data;
@@ -66,25 +67,16 @@ module atl_link_rx #(
   } req_fields_t;
 
   typedef struct packed {
-    logic              sop;
     logic              eop;
     req_fields_t       hdr;
     logic [DATA_W-1:0] data;
     logic [STRB_W-1:0] be;
   } req_entry_t;
 
-  // Beats of a message from its header; an error read response has one beat
-  function automatic logic [LEN_W-1:0] beats_m1_of(msg_type_e mtype, rsp_status_e status,
-                                                   logic [LEN_W-1:0] len);
-    logic [LEN_W-1:0] beats_m1;
-    beats_m1 = '0;
-    if (mtype == MSG_WR_REQ) begin
-      beats_m1 = len;
-    end else if ((mtype == MSG_RD_RSP) && (status == RSP_OKAY)) begin
-      beats_m1 = len;
-    end
-    return beats_m1;
-  endfunction
+  // A message whose framing is broken goes on with a type that no reader
+  // knows, so the matcher counts it as malformed and the completer drops it.
+  // Its header cannot be trusted, so it must never reach the table.
+  localparam msg_type_e MSG_BROKEN = msg_type_e'(3'd7);
 
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic req_fields_t req_fields_of(atl_hdr_t hdr);
@@ -109,6 +101,9 @@ module atl_link_rx #(
   logic       [CNT1_W-1:0] count_vc1;
   logic                    vc1_valid;
   logic                    vc1_pop;
+  logic                    vc1_start;
+  logic                    vc1_broken;
+  logic       [ LEN_W-1:0] vc1_beats_m1;
   rsp_entry_t              vc1_entry;
   rsp_entry_t              vc1_head;
 
@@ -119,9 +114,10 @@ module atl_link_rx #(
   assign vc1_data_in = tl_ready & lk_rx_d_valid & (lk_rx_d_vc == 1'(VC_RSP));
   assign vc0_hdr_in = tl_ready & lk_rx_h_valid;
 
-  // Responses to the matcher
+  // Responses to the matcher, each with its real beat count. The matcher
+  // compares that count with the request, so a response whose beats do not
+  // fit is judged by the table like any other misfit.
   assign vc1_entry = '{
-          sop: lk_rx_d_sop,
           eop: lk_rx_d_eop,
           hdr: '{
               status: data_hdr.status,
@@ -132,94 +128,116 @@ module atl_link_rx #(
       };
 
   atl_link_rxq #(
-      .DEPTH(RX_DEPTH_VC1),
-      .WIDTH($bits(rsp_entry_t))
+      .DEPTH      (RX_DEPTH_VC1),
+      .WIDTH      ($bits(rsp_entry_t)),
+      .CHECK_BEATS(1'b1)
   ) u_vc1 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in0_valid(vc1_data_in),
-      .in0_data (vc1_entry),
-      .in0_mask ({$bits(rsp_entry_t) {1'b1}}),
-      .in1_valid(1'b0),
-      .in1_data (vc1_entry),
-      .in1_mask ({$bits(rsp_entry_t) {1'b1}}),
-      .out_valid(vc1_valid),
-      .out_ready(rsp.ready),
-      .out_data (vc1_head),
-      .count    (count_vc1)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .in0_valid   (vc1_data_in),
+      .in0_sop     (lk_rx_d_sop),
+      .in0_eop     (lk_rx_d_eop),
+      .in0_data    (vc1_entry),
+      .in0_mask    ({$bits(rsp_entry_t) {1'b1}}),
+      .in1_valid   (1'b0),
+      .in1_broken  (1'b0),
+      .in1_data    (vc1_entry),
+      .in1_mask    ({$bits(rsp_entry_t) {1'b1}}),
+      .out_valid   (vc1_valid),
+      .out_ready   (rsp.ready),
+      .out_start   (vc1_start),
+      .out_broken  (vc1_broken),
+      .out_beats_m1(vc1_beats_m1),
+      .out_data    (vc1_head),
+      .count       (count_vc1)
   );
 
   always_comb begin
     rsp.hdr        = pack_msg_fields(vc1_head.hdr.msg);
     rsp.hdr.status = vc1_head.hdr.status;
-    rsp.hdr.mtype  = vc1_head.hdr.mtype;
+    rsp.hdr.mtype  = vc1_broken ? MSG_BROKEN : vc1_head.hdr.mtype;
   end
 
   assign rsp.valid = vc1_valid;
-  assign rsp.sop = vc1_head.sop;
+  assign rsp.sop = vc1_start;
   assign rsp.eop = vc1_head.eop;
   assign rsp.vc = 1'(VC_RSP);
-  assign rsp.beats_m1 = beats_m1_of(vc1_head.hdr.mtype, vc1_head.hdr.status, vc1_head.hdr.msg.len);
+  assign rsp.beats_m1 = vc1_beats_m1;
   assign rsp.data = vc1_head.data;
   assign rsp.be = '0;
   assign vc1_pop = vc1_valid & rsp.ready;
 
   // Requests to the completer, or dropped in the requester build
   if (HAS_COMPLETER) begin : g_inbound
-    req_entry_t data_entry;
-    req_entry_t lane_entry;
-    req_entry_t lane_mask;
-    req_entry_t head;
+    req_entry_t             data_entry;
+    req_entry_t             lane_entry;
+    req_entry_t             lane_mask;
+    req_entry_t             head;
+    logic                   head_start;
+    logic                   head_broken;
+    logic       [LEN_W-1:0] head_beats_m1;
+    logic       [LEN_W-1:0] want_beats_m1;
+    logic                   fits;
+    logic                   lane_write;
 
     assign data_entry = '{
-            sop: lk_rx_d_sop,
             eop: lk_rx_d_eop,
             hdr: req_fields_of(data_hdr),
             data: lk_rx_d_data,
             be: lk_rx_d_be
         };
-    assign lane_entry = '{
-            sop: 1'b1,
-            eop: 1'b1,
-            hdr: req_fields_of(lane_hdr),
-            data: '0,
-            be: '0
-        };
+    assign lane_entry = '{eop: 1'b1, hdr: req_fields_of(lane_hdr), data: '0, be: '0};
 
-    // A header-lane entry writes only its header and flags to save RAM power
-    assign lane_mask = '{sop: 1'b1, eop: 1'b1, hdr: '1, data: '0, be: '0};
+    // A header-lane entry writes only its header and flags to save RAM power.
+    // Its data columns are stale, so a write request there has no data and
+    // counts as broken.
+    assign lane_mask = '{eop: 1'b1, hdr: '1, data: '0, be: '0};
+    assign lane_write = (lane_hdr.mtype == MSG_WR_REQ);
 
     atl_link_rxq #(
-        .DEPTH(RX_DEPTH_VC0),
-        .WIDTH($bits(req_entry_t))
+        .DEPTH      (RX_DEPTH_VC0),
+        .WIDTH      ($bits(req_entry_t)),
+        .CHECK_BEATS(1'b1)
     ) u_vc0 (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in0_valid(vc0_data_in),
-        .in0_data (data_entry),
-        .in0_mask ({$bits(req_entry_t) {1'b1}}),
-        .in1_valid(vc0_hdr_in),
-        .in1_data (lane_entry),
-        .in1_mask (lane_mask),
-        .out_valid(vc0_valid),
-        .out_ready(inb.ready),
-        .out_data (head),
-        .count    (count_vc0)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in0_valid   (vc0_data_in),
+        .in0_sop     (lk_rx_d_sop),
+        .in0_eop     (lk_rx_d_eop),
+        .in0_data    (data_entry),
+        .in0_mask    ({$bits(req_entry_t) {1'b1}}),
+        .in1_valid   (vc0_hdr_in),
+        .in1_broken  (lane_write),
+        .in1_data    (lane_entry),
+        .in1_mask    (lane_mask),
+        .out_valid   (vc0_valid),
+        .out_ready   (inb.ready),
+        .out_start   (head_start),
+        .out_broken  (head_broken),
+        .out_beats_m1(head_beats_m1),
+        .out_data    (head),
+        .count       (count_vc0)
     );
+
+    // The completer takes a write's beats from its len, so a request whose real
+    // beats differ from its header gets the unknown type too and is dropped
+    // whole there
+    assign want_beats_m1 = (head.hdr.mtype == MSG_WR_REQ) ? head.hdr.msg.len : '0;
+    assign fits = !head_start || (!head_broken && (head_beats_m1 == want_beats_m1));
 
     always_comb begin
       inb.hdr        = pack_msg_fields(head.hdr.msg);
-      inb.hdr.mtype  = head.hdr.mtype;
+      inb.hdr.mtype  = fits ? head.hdr.mtype : MSG_BROKEN;
       inb.hdr.addr   = head.hdr.addr;
       inb.hdr.prot   = head.hdr.prot;
       inb.hdr.tclass = head.hdr.tclass;
     end
 
     assign inb.valid    = vc0_valid;
-    assign inb.sop      = head.sop;
+    assign inb.sop      = head_start;
     assign inb.eop      = head.eop;
     assign inb.vc       = 1'(VC_REQ);
-    assign inb.beats_m1 = (head.hdr.mtype == MSG_WR_REQ) ? head.hdr.msg.len : '0;
+    assign inb.beats_m1 = head_beats_m1;
     assign inb.data     = head.data;
     assign inb.be       = head.be;
     assign vc0_pop      = vc0_valid & inb.ready;
@@ -228,23 +246,31 @@ module atl_link_rx #(
     // Only the first-beat flag is kept, to count each dropped message once
     logic head_sop;
 
+    /* verilator lint_off PINCONNECTEMPTY */
     atl_link_rxq #(
         .DEPTH(RX_DEPTH_VC0),
         .WIDTH(1)
     ) u_vc0 (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .in0_valid(vc0_data_in),
-        .in0_data (lk_rx_d_sop),
-        .in0_mask (1'b1),
-        .in1_valid(vc0_hdr_in),
-        .in1_data (1'b1),
-        .in1_mask (1'b1),
-        .out_valid(vc0_valid),
-        .out_ready(1'b1),
-        .out_data (head_sop),
-        .count    (count_vc0)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .in0_valid   (vc0_data_in),
+        .in0_sop     (lk_rx_d_sop),
+        .in0_eop     (lk_rx_d_eop),
+        .in0_data    (lk_rx_d_sop),
+        .in0_mask    (1'b1),
+        .in1_valid   (vc0_hdr_in),
+        .in1_broken  (1'b0),
+        .in1_data    (1'b1),
+        .in1_mask    (1'b1),
+        .out_valid   (vc0_valid),
+        .out_ready   (1'b1),
+        .out_start   (),
+        .out_broken  (),
+        .out_beats_m1(),
+        .out_data    (head_sop),
+        .count       (count_vc0)
     );
+    /* verilator lint_on PINCONNECTEMPTY */
 
     // A request's header fields and the header lane go unread here
     /* verilator lint_off UNUSEDSIGNAL */

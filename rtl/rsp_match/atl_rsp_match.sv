@@ -58,7 +58,7 @@ module atl_rsp_match #(
         in_kind = tag_in_range ? KIND_RESPONSE : KIND_OTHER;
       end
       atl_pkg::MSG_DRAIN_ANSWER: begin
-        in_kind = KIND_ANSWER;
+        in_kind = (rx.beats_m1 == '0) ? KIND_ANSWER : KIND_OTHER;
       end
       default: begin
         in_kind = KIND_OTHER;

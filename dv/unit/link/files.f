@@ -2,6 +2,7 @@ rtl/pkg/atl_pkg.sv
 rtl/if/atl_msg_if.sv
 rtl/if/atl_pwr_if.sv
 rtl/if/atl_tagstate_if.sv
+rtl/common/atl_fifo.sv
 rtl/common/atl_ram_1r1w.sv
 rtl/common/atl_reset.sv
 rtl/common/atl_read_stage.sv

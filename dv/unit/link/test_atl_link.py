@@ -788,3 +788,350 @@ async def test_lp_req_across_reset(dut):
         await ReadOnly()
         assert dut.lp_block.value == 0
         await RisingEdge(dut.clk)
+
+
+# Type that the RX queues give a message whose beats cannot be a message
+MSG_BROKEN = 7
+
+
+class Cycles:
+    """A cycle count shared by the drivers and monitors of one test."""
+
+    def __init__(self, dut):
+        self.now = 0
+        cocotb.start_soon(self.run(dut))
+
+    async def run(self, dut):
+        while True:
+            await RisingEdge(dut.clk)
+            self.now += 1
+
+
+class StreamMonitor:
+    """Messages taken from rsp or inb, with the cycle of each beat."""
+
+    def __init__(self, dut, prefix, cycles, ready_rate=1.0):
+        self.dut = dut
+        self.prefix = prefix
+        self.cycles = cycles
+        self.ready_rate = ready_rate
+        self.messages = []
+        self.open = None
+        self.errors = []
+        cocotb.start_soon(self.run())
+
+    def signal(self, name):
+        return int(getattr(self.dut, f"{self.prefix}_{name}").value)
+
+    async def run(self):
+        dut = self.dut
+        ready = getattr(dut, f"{self.prefix}_ready")
+        while True:
+            await RisingEdge(dut.clk)
+            ready.value = int(random.random() < self.ready_rate)
+            await ReadOnly()
+            if not (self.signal("valid") and ready.value == 1):
+                continue
+            now = self.cycles.now
+            sop, eop, data = self.signal("sop"), self.signal("eop"), self.signal("data")
+            if sop:
+                message = {"hdr": self.signal("hdr"), "beats_m1": self.signal("beats_m1"),
+                           "data": [data], "cycles": [now]}
+                self.messages.append(message)
+                # On VC 0 a header-lane message can sit between the beats of a write
+                if self.open is None:
+                    self.open = None if eop else message
+                elif not (self.prefix == "inb" and eop):
+                    self.errors.append(f"{self.prefix}: start inside a message in cycle {now}")
+            elif self.open is None:
+                self.errors.append(f"{self.prefix}: beat outside a message in cycle {now}")
+            else:
+                self.open["data"].append(data)
+                self.open["cycles"].append(now)
+                if eop:
+                    self.open = None
+
+
+class RxDriver:
+    """Drives the RX lanes within the link layer's credits and records the cycle of every beat."""
+
+    def __init__(self, dut, link, cycles):
+        self.dut = dut
+        self.link = link
+        self.cycles = cycles
+        self.data_lane = []
+        self.header_lane = []
+        self.sent = []
+        self.headers = 0
+
+    def add_message(self, vc, beats, gaps=None, sops=None, eops=None, header_at=None):
+        """Queues a data-lane message of (hdr, data, be) beats, gaps[i] idle cycles after beat i.
+
+        header_at = (i, hdr) sends a header-lane message in the cycle of beat i."""
+        record = {"vc": vc, "beats": beats, "cycles": []}
+        for index, (hdr, data, be) in enumerate(beats):
+            sop = sops[index] if sops else index == 0
+            eop = eops[index] if eops else index == len(beats) - 1
+            lane = header_at[1] if header_at and header_at[0] == index else None
+            self.data_lane.append((record, vc, int(sop), int(eop), hdr, data, be, lane))
+            self.data_lane.extend([None] * (gaps[index] if gaps else 0))
+        self.sent.append(record)
+        return record
+
+    def add_header(self, hdr):
+        self.header_lane.append(hdr)
+
+    def beats_sent(self):
+        sent = [self.headers, 0]
+        for record in self.sent:
+            sent[record["vc"]] += len(record["beats"])
+        return sent
+
+    async def run(self):
+        dut = self.dut
+        while self.data_lane or self.header_lane:
+            await RisingEdge(dut.clk)
+            dut.lk_rx_d_valid.value = 0
+            dut.lk_rx_h_valid.value = 0
+            if dut.tl_ready.value != 1:
+                continue
+            # The link layer model replaces its credit list on a reset
+            credit = self.link.rx_credit
+            taken = None
+            item = self.data_lane[0] if self.data_lane else None
+            if self.data_lane and item is None:
+                self.data_lane.pop(0)
+            elif item is not None and credit[item[1]] > 0:
+                self.data_lane.pop(0)
+                taken, vc, sop, eop, hdr, data, be, lane = item
+                credit[vc] -= 1
+                dut.lk_rx_d_valid.value = 1
+                dut.lk_rx_d_vc.value = vc
+                dut.lk_rx_d_sop.value = sop
+                dut.lk_rx_d_eop.value = eop
+                dut.lk_rx_d_hdr.value = hdr
+                dut.lk_rx_d_data.value = data
+                dut.lk_rx_d_be.value = be
+                if lane is not None:
+                    self.header_lane.insert(0, lane)
+            if self.header_lane and credit[0] > 0:
+                credit[0] -= 1
+                self.headers += 1
+                dut.lk_rx_h_valid.value = 1
+                dut.lk_rx_h_hdr.value = self.header_lane.pop(0)
+            # The monitors read the cycle count in this phase too
+            await ReadOnly()
+            if taken is not None:
+                taken["cycles"].append(self.cycles.now)
+        await RisingEdge(dut.clk)
+        dut.lk_rx_d_valid.value = 0
+        dut.lk_rx_h_valid.value = 0
+
+
+def with_beats(mtype, tag, length, status, count):
+    """A message whose header gives len and status but that has count beats."""
+    hdr = make_hdr(mtype, tag=tag, length=length, status=status, src=tag % 1024)
+    hdr |= random.getrandbits(128) & ~BEAT_FIELDS
+    return [(hdr, random.getrandbits(512), FULL_BE) for _ in range(count)]
+
+
+def random_header(mtype, tag):
+    return make_hdr(mtype, tag=tag) | (random.getrandbits(128) & ~BEAT_FIELDS)
+
+
+async def settle(dut, link, driver):
+    """Waits for the queues to drain and checks that every beat gave its credit back."""
+    await wait_cycles(dut, 200)
+    sent = driver.beats_sent()
+    for vc in range(2):
+        assert link.rx_total[vc] == RX_DEPTH[vc] + sent[vc], \
+            f"VC {vc}: {link.rx_total[vc]} credits for {sent[vc]} beats"
+
+
+def check_messages(monitor, expected, fields):
+    """expected holds (type, beats_m1, beats) per message, beats_m1 None where it is undefined."""
+    for index, (got, (mtype, beats_m1, beats)) in enumerate(zip(monitor.messages, expected)):
+        what = f"{monitor.prefix} message {index}"
+        assert got["hdr"] & 7 == mtype, f"{what}: type {got['hdr'] & 7}, expected {mtype}"
+        assert got["hdr"] & fields & ~7 == beats[0][0] & fields & ~7, f"{what}: header"
+        if beats_m1 is not None:
+            assert got["beats_m1"] == beats_m1, \
+                f"{what}: beats_m1 {got['beats_m1']} for a message of {beats_m1 + 1} beats"
+        if beats[0][1] is not None:
+            assert got["data"] == [data for _, data, _ in beats], f"{what}: data"
+    assert not monitor.errors, monitor.errors[:3]
+    assert len(monitor.messages) == len(expected), \
+        f"{len(monitor.messages)} messages at {monitor.prefix}, expected {len(expected)}"
+
+
+@cocotb.test()
+async def test_rx_response_beats(dut):
+    """Responses whose beats do not fit their header reach the matcher whole with the real count."""
+    await start(dut)
+    link = LinkLayer(dut)
+    cycles = Cycles(dut)
+    monitor = StreamMonitor(dut, "rsp", cycles, ready_rate=0.8)
+    driver = RxDriver(dut, link, cycles)
+    # Type, len, status and beats. All but the last two are misfits.
+    cases = [(MSG_RD_RSP, 0, 0, 3), (MSG_RD_RSP, 0, 1, 4), (MSG_RD_RSP, 0, 2, 4),
+             (MSG_RD_RSP, 0, 3, 4), (MSG_WR_RSP, 0, 0, 4), (MSG_RD_RSP, 3, 0, 2),
+             (MSG_RD_RSP, 1, 0, 4), (MSG_RD_RSP, 3, 0, 1), (MSG_DRAIN_ANSWER, 0, 0, 2),
+             (MSG_WR_RSP, 0, 0, 2), (MSG_DRAIN_ANSWER, 0, 0, 1), (MSG_RD_RSP, 2, 0, 3)]
+    expected = []
+    for tag, (mtype, length, status, count) in enumerate(cases):
+        beats = with_beats(mtype, tag, length, status, count)
+        driver.add_message(1, beats, gaps=[random.choice((0, 0, 2)) for _ in beats])
+        expected.append((mtype, count - 1, beats))
+    await driver.run()
+    await settle(dut, link, driver)
+    check_messages(monitor, expected, RSP_FIELDS)
+
+
+@cocotb.test()
+async def test_rx_broken_framing(dut):
+    """Messages of more than four beats, a stray beat without sop and a sop inside a message
+    reach the matcher as whole messages of type 7, and the messages around them are kept."""
+    await start(dut)
+    link = LinkLayer(dut)
+    cycles = Cycles(dut)
+    monitor = StreamMonitor(dut, "rsp", cycles, ready_rate=0.8)
+    driver = RxDriver(dut, link, cycles)
+    expected = []
+    for tag, (mtype, length, count) in enumerate(((MSG_RD_RSP, 3, 5), (MSG_WR_RSP, 0, 7),
+                                                  (MSG_RD_RSP, 3, 4))):
+        beats = with_beats(mtype, tag, length, 0, count)
+        driver.add_message(1, beats, gaps=[random.choice((0, 0, 2)) for _ in beats])
+        expected.append((MSG_BROKEN if count > 4 else mtype, count - 1 if count <= 4 else None,
+                         beats))
+    stray = with_beats(MSG_WR_RSP, 40, 0, 0, 1)
+    driver.add_message(1, stray, sops=[0], eops=[1])
+    expected.append((MSG_BROKEN, None, stray))
+    cut = with_beats(MSG_RD_RSP, 41, 1, 0, 2) + with_beats(MSG_RD_RSP, 42, 0, 0, 1)
+    driver.add_message(1, cut, sops=[1, 0, 1], eops=[0, 0, 1])
+    expected.append((MSG_BROKEN, None, cut))
+    tail = with_beats(MSG_RD_RSP, 43, 1, 0, 2)
+    driver.add_message(1, tail)
+    expected.append((MSG_RD_RSP, 1, tail))
+    # A message longer than the whole queue still drains
+    long = with_beats(MSG_RD_RSP, 44, 3, 0, RX_DEPTH[1] + 6)
+    driver.add_message(1, long)
+    expected.append((MSG_BROKEN, None, long))
+    await driver.run()
+    await settle(dut, link, driver)
+    check_messages(monitor, expected, RSP_FIELDS)
+
+
+@cocotb.test()
+async def test_rx_inbound_write_beats(dut):
+    """Inbound writes whose beats are not len+1, one-beat requests sent with more beats and a
+    write on the header lane reach the completer whole with type 7, so that it drops them.
+    Requests around them pass unchanged. The requester build drops and counts every one."""
+    await start(dut)
+    link = LinkLayer(dut)
+    cycles = Cycles(dut)
+    monitor = StreamMonitor(dut, "inb", cycles, ready_rate=0.8)
+    driver = RxDriver(dut, link, cycles)
+    dropped = [0]
+
+    async def count_drops():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            dropped[0] += int(dut.inbound_dropped.value)
+
+    cocotb.start_soon(count_drops())
+    cases = [(MSG_WR_REQ, 0, 3), (MSG_WR_REQ, 3, 2), (MSG_WR_REQ, 1, 1), (MSG_WR_REQ, 2, 4),
+             (MSG_WR_REQ, 3, 5), (MSG_DRAIN_MARKER, 0, 2), (MSG_RD_REQ, 0, 3), (MSG_WR_REQ, 0, 1),
+             (MSG_WR_REQ, 3, 4)]
+    expected = []
+    for tag, (mtype, length, count) in enumerate(cases):
+        beats = with_beats(mtype, tag, length, 0, count)
+        fits = count == (length + 1 if mtype == MSG_WR_REQ else 1)
+        expected.append((mtype if fits else MSG_BROKEN, count - 1 if fits else None, beats))
+        # A read request on the header lane arrives while a message is open
+        header_at = None
+        if count > 1:
+            read = random_header(MSG_RD_REQ, 100 + tag)
+            header_at = (count - 2, read)
+            expected.append((MSG_RD_REQ, 0, [(read, None, None)]))
+        driver.add_message(0, beats, gaps=[random.choice((0, 1, 3)) for _ in beats],
+                           header_at=header_at)
+    await driver.run()
+
+    # A write request on the header lane has no data beats
+    lane_write = random_header(MSG_WR_REQ, 200) & ~(3 << 42)
+    driver.add_header(lane_write)
+    expected.append((MSG_BROKEN, None, [(lane_write, None, None)]))
+    await driver.run()
+    await settle(dut, link, driver)
+    if not has_completer(dut):
+        assert monitor.messages == []
+        assert dropped[0] == len(driver.sent) + driver.headers, f"dropped {dropped[0]}"
+        return
+    check_messages(monitor, expected, REQ_FIELDS)
+
+
+@cocotb.test()
+async def test_rx_idle_between_beats(dut):
+    """Valid messages with idle cycles between their beats pass whole, and a multi-beat message
+    leaves its queue only after its last beat has arrived."""
+    await start(dut)
+    link = LinkLayer(dut)
+    cycles = Cycles(dut)
+    monitors = {1: StreamMonitor(dut, "rsp", cycles, ready_rate=0.9),
+                0: StreamMonitor(dut, "inb", cycles, ready_rate=0.9)}
+    driver = RxDriver(dut, link, cycles)
+    for tag in range(80):
+        vc = random.choice((0, 1))
+        if vc:
+            mtype = random.choice((MSG_RD_RSP, MSG_RD_RSP, MSG_WR_RSP, MSG_DRAIN_ANSWER))
+            beats = message(mtype, tag, random.randrange(4), random.choice((0, 0, 0, 1)))
+        else:
+            beats = message(MSG_WR_REQ, tag, random.randrange(4))
+        driver.add_message(vc, beats, gaps=[random.choice((0, 1, 2, 5, 9)) for _ in beats])
+    await driver.run()
+    await settle(dut, link, driver)
+    for vc, fields in ((1, RSP_FIELDS), (0, REQ_FIELDS)):
+        records = [record for record in driver.sent if record["vc"] == vc]
+        monitor = monitors[vc]
+        if vc == 0 and not has_completer(dut):
+            assert monitor.messages == []
+            continue
+        check_messages(monitor, [(beats[0][0] & 7, len(beats) - 1, beats)
+                                 for beats in (record["beats"] for record in records)], fields)
+        for record, got in zip(records, monitor.messages):
+            assert got["cycles"][0] > record["cycles"][-1], \
+                f"VC {vc}: first beat out in cycle {got['cycles'][0]}, " \
+                f"last beat in at {record['cycles'][-1]}"
+
+
+@cocotb.test()
+async def test_rx_back_to_back(dut):
+    """Whole messages back to back on the data lane leave at one beat per cycle with no bubble."""
+    await start(dut)
+    link = LinkLayer(dut)
+    cycles = Cycles(dut)
+    monitors = {1: StreamMonitor(dut, "rsp", cycles), 0: StreamMonitor(dut, "inb", cycles)}
+    await wait_cycles(dut, 60)
+    for vc, count in ((1, 48), (0, 24)):
+        if vc == 0 and not has_completer(dut):
+            break
+        monitor = monitors[vc]
+        driver = RxDriver(dut, link, cycles)
+        lengths = [3] * (count // 2) + [random.randrange(4) for _ in range(count // 2)]
+        for tag, length in enumerate(lengths):
+            driver.add_message(vc, message(MSG_RD_RSP if vc else MSG_WR_REQ, tag, length))
+        before = len(monitor.messages)
+        await driver.run()
+        await wait_cycles(dut, 40)
+        sent = [cycle for record in driver.sent for cycle in record["cycles"]]
+        assert sent == list(range(sent[0], sent[0] + len(sent))), \
+            f"VC {vc}: the link waited for credit"
+        got = monitor.messages[before:]
+        assert len(got) == count, f"VC {vc}: {len(got)} messages"
+        out = [cycle for message_got in got for cycle in message_got["cycles"]]
+        assert out == list(range(out[0], out[0] + len(out))), \
+            f"VC {vc}: {len(out)} beats took {out[-1] - out[0] + 1} cycles"
+        for record, message_got in zip(driver.sent, got):
+            assert message_got["data"] == [data for _, data, _ in record["beats"]]
+            assert message_got["beats_m1"] == len(record["beats"]) - 1
