@@ -338,10 +338,12 @@ Messages, lanes and virtual channels
 
 Messages never interleave on a lane. Order within a VC is the order of first beats, and within one cycle the data lane comes first. VC 0 carries requests and drain markers and VC 1 responses and drain answers, so responses never wait behind requests.
 
+A data-lane message begins with the first beat received while no message is open on the lane and ends with the beat that carries eop. The block counts its beats as they arrive and passes a message of more than one beat on to the matcher or the completer only once its last beat is in, so such a message is judged after its last beat (a timeout that falls before then wins, and the response is late). One-beat and header-lane messages are not delayed, except that a header-lane message that arrives inside a write waits behind it. Back-to-back messages still leave at one beat per cycle. A message whose first beat lacks sop, that has a sop after its first beat, or that has more than four beats is broken, and it is dropped whole as a message of unknown type (one of more than four beats is passed on, and dropped, from its fifth beat). For example, a read OKAY with len 0 that arrives in three beats does not fit its request, is counted as malformed, and the read waits for its own answer.
+
 Credits and tl_ready
 ~~~~~~~~~~~~~~~~~~~~
 
-Credits are counted in beats per VC. A message starts only when its VC holds credits for all its beats, and a header-lane message costs one VC 0 credit. The link layer returns TX credits on ``lk_tx_credit_vc0`` and ``lk_tx_credit_vc1``, and the block returns one RX credit per beat it has consumed on ``tl_rx_credit_vc0`` and ``tl_rx_credit_vc1``. The link layer never sends more beats than it holds credits for, so the RX lanes have no ready signal. The beats of one received message may come with idle cycles between them. The block's receive depths are 32 beats on VC 0 and 64 beats on VC 1.
+Credits are counted in beats per VC. A message starts only when its VC holds credits for all its beats, and a header-lane message costs one VC 0 credit. The link layer returns TX credits on ``lk_tx_credit_vc0`` and ``lk_tx_credit_vc1``, and the block returns one RX credit per beat it has consumed on ``tl_rx_credit_vc0`` and ``tl_rx_credit_vc1``. The link layer never sends more beats than it holds credits for, so the RX lanes have no ready signal. It must take the credits of every beat of a message when it starts the message, so that a header-lane message never uses a credit that a data-lane message under way still needs, because the block consumes a message of several beats only once its last beat has arrived. The beats of one received message may come with idle cycles between them. The block's receive depths are 32 beats on VC 0 and 64 beats on VC 1.
 
 The block keeps one VC 0 credit back from data-lane writes so that a read request can start on the header lane in the same cycle. A write therefore starts when VC 0 holds its beats plus one. The link layer must advertise at least 6 VC 0 credits and 4 VC 1 credits, or a 4-beat write or response could never start.
 
@@ -362,7 +364,7 @@ A response is claimed when its tag is outstanding, its gen and session match, it
    * - Response
      - Outcome
      - Counter
-   * - Unknown type (any type but 4, 5 and 6)
+   * - Unknown type (any type but 4, 5 and 6), broken framing, or a drain answer of more than one beat
      - dropped
      - malformed
    * - Gen differs from the tag's, or session from the current one (also while no session is valid)
@@ -384,7 +386,7 @@ A response is claimed when its tag is outstanding, its gen and session match, it
      - dropped
      - duplicate
 
-Drain answers (type 6) are judged as `Destination health`_ gives.
+The beats of a response are those that the link layer delivered, whatever its header says. Drain answers (type 6) of one beat are judged as `Destination health`_ gives.
 
 The generation catches a duplicate or late response only while its tag has been allocated fewer than 16 times since the response's own request. The link layer and the remote node must therefore never deliver a copy of a response after its tag could have been reused 16 times, which at the smallest T means never more than 16 x 1.25T after the request.
 
@@ -481,16 +483,16 @@ Completer
 
 In the bridge build, inbound requests on VC 0 go to the AXI4 master. The master address is LOCAL_BASE plus the message address, the AXI ID is the low eight bits of the source node, the length is the message's, and the size is 64 B. The burst is INCR, AxLOCK and AxCACHE are 0, and AxPROT is the message's prot. One source's requests therefore reach local memory in the order they were sent, and each response goes back as one VC 1 message with the request's tag, gen, session, class and len. A read answer carries the status of its first local beat that is not OKAY, without data. Up to 256 requests are in flight. When none can be taken, VC 0 credits are held back, which stalls only requests. The completer also tracks up to four drain markers. A marker that finds all four trackers open waits at the head of the VC 0 receive queue, so every request behind it waits too, even with slots free, until the send stage has taken one of the four answers.
 
-A request that gets no local response within its local timeout is answered with status 3, which the requester reports as REMOTE_TIMEOUT. The local timeout counts from the cycle in which the completer takes the request from the VC 0 receive queue, not from its arrival at the port. With a local epoch of E = LOCAL_EPOCH_TICKS x TIMEBASE_DIV cycles, which must be at least 16 cycles, the status 3 answer is queued between 32E and 33E + 256 cycles after that cycle, because a sweep of the 256 slots takes 256 cycles. It reaches the TX port 4 cycles after it is queued when no other answer of the completer is being sent. At E = 105 the answer is queued between 3,360 and 3,721 cycles after the request was taken. These bounds hold while VC 1 has credit and the data lane is not carrying a request message, because messages never interleave on a lane. The late local response of such a request is dropped when it arrives.
+A request that gets no local response within its local timeout is answered with status 3, which the requester reports as REMOTE_TIMEOUT. The local timeout counts from the cycle in which the completer takes the request from the VC 0 receive queue, not from its arrival at the port. With a local epoch of E = LOCAL_EPOCH_TICKS x TIMEBASE_DIV cycles, which must be at least 16 cycles, the status 3 answer is queued between 32E and 33E + 256 cycles after that cycle, because a sweep of the 256 slots takes 256 cycles. It reaches the TX port 4 cycles after it is queued when no other answer of the completer is being sent. With nothing ahead of it in the receive queue, the completer takes a request at most 3 cycles after its last beat has arrived, so such an answer reaches the TX port between 32E and 33E + 263 cycles after the last beat of its request. At E = 105 the answer is queued between 3,360 and 3,721 cycles after the request was taken. These bounds hold while VC 1 has credit and the data lane is not carrying a request message, because messages never interleave on a lane. The late local response of such a request is dropped when it arrives.
 
 The local timeout of a request runs until its local answer is queued to leave. An answer taken from local memory first waits in an input register of two entries for each of R and B, and moves on only while the completer has room for it: 16 chunks of four beats for read data, and eight places for write answers. The send stage takes up to two more messages ahead of the link. While VC 1 holds too little credit, the queued answers wait. The completer then holds at most 16 read answers and ten write answers, and two more beats of each kind in its input registers, and lowers RREADY or BREADY. The requests whose answers are not queued keep ageing, one whose answer waits in an input register included, so they can time out. At most four status 3 answers wait in the timer's queue, besides those that the send stage has taken, and while four wait there, the timer marks no further request. So after such a stall, a request older than its local timeout is answered either with status 3 or with its local answer, whichever is queued first. Either way every request is answered exactly once, and a local answer that comes after its status 3 is dropped and counted in CNT_CPL_LATE_DROPPED.
 
-A drain marker is answered once every request from the marker's source that arrived before it has been answered, and the answer goes out behind those responses. An inbound VC 0 message of any other type is taken and dropped. The requester build drops inbound VC 0 messages and counts them.
+A drain marker is answered once every request from the marker's source that arrived before it has been answered, and the answer goes out behind those responses. An inbound VC 0 message of any other type is taken and dropped, and so are a write request whose beats are not len+1, a read request or drain marker of more than one beat, a write request on the header lane and a broken message. None of them reaches the AXI master or is answered. The requester build drops inbound VC 0 messages and counts them.
 
 Low power
 ---------
 
-When no tag is pending, outstanding or quarantined, every queue is empty, no drain is in flight and the completer is idle, for IDLE_CYCLES consecutive cycles, the block raises ``lp_req``. IDLE_CYCLES = 0 keeps the block out of low power. Records in the error log do not hold off ``lp_req``. The link layer raises ``lp_ack`` once it is in its low-power state. The handshake has four phases: ``lp_req`` falls only after ``lp_ack`` has risen, and nothing is sent until ``lp_ack`` has fallen again. Nothing is allocated or sent from the rise of ``lp_req`` until ``lp_ack`` has fallen again. Any AXI request, RX beat, busy completer slot, drain in flight (such as one that software starts while ``lp_req`` is high) or waiting TX message makes the block drop ``lp_req``. The link layer can also leave on its own by dropping ``lp_ack``, and ``lp_req`` then falls in the next cycle. An inbound request that arrives in any cycle of the handshake is answered once ``lp_ack`` has fallen.
+When no tag is pending, outstanding or quarantined, every queue is empty, no drain is in flight and the completer is idle, for IDLE_CYCLES consecutive cycles, the block raises ``lp_req``. IDLE_CYCLES = 0 keeps the block out of low power. Records in the error log do not hold off ``lp_req``, and a message that has only partly arrived does. The link layer raises ``lp_ack`` once it is in its low-power state. The handshake has four phases: ``lp_req`` falls only after ``lp_ack`` has risen, and nothing is sent until ``lp_ack`` has fallen again. Nothing is allocated or sent from the rise of ``lp_req`` until ``lp_ack`` has fallen again. Any AXI request, RX beat, busy completer slot, drain in flight (such as one that software starts while ``lp_req`` is high) or waiting TX message makes the block drop ``lp_req``. The link layer can also leave on its own by dropping ``lp_ack``, and ``lp_req`` then falls in the next cycle. An inbound request that arrives in any cycle of the handshake is answered once ``lp_ack`` has fallen.
 
 The table gives the rise of ``lp_req`` after the last event at the ports for IDLE_CYCLES = N. A link request keeps the block busy for two cycles after its R or B handshake, until its tag is free again.
 

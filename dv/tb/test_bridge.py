@@ -115,9 +115,9 @@ async def local_timeout(dut, seed, local_epoch):
         if request.answered_cycle is None:
             continue
         # From the last beat of the request to the answer at the TX port,
-        # 32E to 33E + 256 cycles (interface specification, section Completer)
+        # 32E to 33E + 263 cycles (interface specification, section Completer)
         waited = request.answered_cycle - last_beat(request)
-        latest = period + period // 32 + 256
+        latest = period + period // 32 + 263
         if not period <= waited <= latest:
             env.fail(f"local timeout of source {source:#x} tag {request.tag} answered {waited} cycles after "
                      f"arrival, expected {period} to {latest}")

@@ -214,12 +214,12 @@ async def phase(env, checker, src_node, sources, session):
     await burst(env, sources, 160)
     await env.wait_far_quiet(limit=4 * period)
 
-    # Local timeout window of the interface specification's Completer section, 32E to 33E + 256 cycles
+    # Local timeout window of the interface specification's Completer section, 32E to 33E + 263 cycles
     # from the last beat of the request to the answer at the TX port
     late = checker.timeouts[timeouts_start:]
     for request, cycle in late:
         waited = cycle - request.arrival_cycle - (request.beats - 1 if request.mtype == MsgType.WR_REQ else 0)
-        latest = period + period // 32 + 256
+        latest = period + period // 32 + 263
         if not period <= waited <= latest:
             env.fail(f"local timeout of source {request.src:#x} tag {request.tag} answered after {waited} cycles, "
                      f"expected {period} to {latest}")
