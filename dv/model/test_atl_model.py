@@ -213,3 +213,30 @@ def test_all_tags_quarantined():
     assert model.quarantined_count() == 512
     refused = model.accept(False, 1, 0x40_0000_0000, 0, cycle=6000)
     assert refused.local_codes == {ErrCode.TAGS_QUARANTINED}
+
+
+def test_response_beats_must_fit():
+    model = make_model()
+    read = model.accept(False, 1, 0x40_0000_0000, 0, cycle=0)
+    long_read = model.accept(False, 2, 0x40_0000_1000, 3, cycle=0)
+    write = model.accept(True, 3, 0x40_0000_2000, 0, cycle=1, wdata=[1], wstrb=[(1 << 64) - 1])
+    model.on_transmit(request_header(model, read, 0, 1), [], 5)
+    model.on_transmit(request_header(model, long_read, 1, 1), [], 6)
+    model.on_transmit(request_header(model, write, 2, 1), [(1, (1 << 64) - 1)], 7)
+
+    # OKAY takes len+1 beats and the request's len, an error or a write response one beat
+    assert model.on_response(response_header(model, read), [0, 0, 0], 20) == {Verdict.MALFORMED}
+    for status in (RspStatus.SLVERR, RspStatus.DECERR, RspStatus.TIMEOUT):
+        assert model.on_response(response_header(model, read, status=status), [0] * 4, 21) == {Verdict.MALFORMED}
+    assert model.on_response(response_header(model, long_read), [0, 0], 22) == {Verdict.MALFORMED}
+    assert model.on_response(response_header(model, long_read), [0] * 5, 23) == {Verdict.MALFORMED}
+    assert model.on_response(response_header(model, long_read, len=1), [0, 0], 24) == {Verdict.MALFORMED}
+    assert model.on_response(response_header(model, write), [0] * 4, 25) == {Verdict.MALFORMED}
+    assert model.counters["rsp_malformed"].low == 8
+
+    assert model.on_response(response_header(model, read), [0x5A], 30) == {Verdict.CLAIM}
+    assert model.on_response(response_header(model, long_read, status=RspStatus.SLVERR), [0], 31) == {Verdict.CLAIM}
+    assert model.on_response(response_header(model, write), [0], 32) == {Verdict.CLAIM}
+    model.on_completion(False, 1, ErrCode.NONE, 0, [0x5A], 40)
+    model.on_completion(False, 2, ErrCode.REMOTE_SLVERR, 2, [0] * 4, 41)
+    model.on_completion(True, 3, ErrCode.NONE, 0, [], 42)

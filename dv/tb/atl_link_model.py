@@ -18,6 +18,8 @@ class Message:
     complete: bool = False
     note: str = ""
     raw_header: int = None
+    # Idle cycles on the RX data lane after each beat, none if not given
+    gaps: list = None
 
 
 class LinkModel:
@@ -54,6 +56,7 @@ class LinkModel:
         self.rx_header_queue = deque()
         self.rx_current = None
         self.rx_current_index = 0
+        self.rx_gap = 0
         self.tx_open = None
         self.tx_order = 0
         self.vc0_pending = deque()
@@ -96,7 +99,9 @@ class LinkModel:
             if self.rx_current is None and not self.paused():
                 self.rx_current = self.pick_rx()
                 self.rx_current_index = 0
-            if self.rx_current is not None:
+            if self.rx_current is not None and self.rx_gap:
+                self.rx_gap -= 1
+            elif self.rx_current is not None:
                 message = self.rx_current
                 index = self.rx_current_index
                 data, strobe = message.beats[index] if message.beats else (0, 0)
@@ -116,6 +121,8 @@ class LinkModel:
                 self.rx_current_index += 1
                 if self.rx_current_index >= max(1, len(message.beats)):
                     self.rx_current = None
+                elif message.gaps and index < len(message.gaps):
+                    self.rx_gap = message.gaps[index]
         if not data_valid:
             dut.lk_rx_d_valid.value = 0
             dut.lk_rx_d_sop.value = 0
@@ -168,6 +175,7 @@ class LinkModel:
             self.credit_pipe.clear()
             self.rx_credits = [0, 0]
             self.rx_current = None
+            self.rx_gap = 0
             self.tx_open = None
             self.vc0_pending.clear()
             self.check_quiet_tx(cycle, "while tl_ready is low")
