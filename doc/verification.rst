@@ -314,7 +314,7 @@ A third set of tests runs on ``atl_bridge_top`` as well. ``dv/tb/atl_bridge_env.
 Completer timeout under withheld VC 1 credit
 --------------------------------------------
 
-``make test_cpl_credit`` runs ``dv/tb/test_cpl_credit.py`` on the bridge build. The link model withholds VC 1 credit from the block's TX side, so no answer of the completer can leave, while two far sources send reads of four beats and writes of one beat and local memory answers within 2 to 6 cycles. The local epoch is 20 cycles (LOCAL_EPOCH_TICKS 20, TIMEBASE_DIV 1). By the interface specification, section Completer, a status 3 answer is then queued between 640 and 916 cycles after its request arrived while VC 1 has credit. With credit withheld, the completer queues at most 16 read answers and ten write answers and keeps two more beats of each kind in its input registers. An answer in an input register keeps ageing, at most four status 3 answers can wait in the timer's queue besides the two places of the send stage, and a request that is past its timeout when credit comes back can be answered with either status 3 or its local answer.
+``make test_cpl_credit`` runs ``dv/tb/test_cpl_credit.py`` on the bridge build. The link model withholds VC 1 credit from the block's TX side, so no answer of the completer can leave, while two far sources send reads of four beats and writes of one beat and local memory answers within 2 to 6 cycles. The local epoch is 20 cycles (LOCAL_EPOCH_TICKS 20, TIMEBASE_DIV 1). By the interface specification, section Completer, a status 3 answer is then queued between 640 and 916 cycles after the completer took its request while VC 1 has credit. With credit withheld, the completer queues at most 16 read answers and ten write answers and keeps two more beats of each kind in its input registers. An answer in an input register keeps ageing, at most four status 3 answers can wait in the timer's queue besides the two places of the send stage, and a request that is past its timeout when credit comes back can be answered with either status 3 or its local answer.
 
 The test watches the AXI4 master and records the cycle in which each request's local answer is taken (the RLAST or B handshake), and a listener on the link records how and when each request is answered. The far node checks that every answer matches an open inbound request and that read data matches its reference. In every test the test fails when:
 
@@ -608,6 +608,31 @@ Short resets at every alignment
      - requests at local memory, with 10 to 40 cycles of latency, and responses on their way out
 
 Both targets pass on the simulator in ``tools/`` and with ``SIM=verilator``, with 40 resets in each requester test and 46 in each bridge test. To show that the test reaches the hazard, we ran it on copies of the checkers without the sampled reset terms. The one-cycle test then fails on both builds with ``a_cmd_done`` of the health manager's checker, whose command is sampled at the units' only reset edge, and with ``a_tbl_held_until_ack`` of the register checker, whose table request is pending there. On the bridge build it also fails with ``a_rsp_answered`` and ``a_slot_sent`` of the completer checker. The two- and three-cycle tests pass on those copies, because there the attempt at the last reset edge starts from the reset state. With ``SIM=verilator`` the same copies pass all three requester tests, because Verilator disables that attempt.
+
+Received beats, register strobes and late local drops
+-----------------------------------------------------
+
+``make test_rsp_beats`` and ``make test_rsp_beats_bridge`` run ``dv/tb/test_rsp_beats.py`` on the two builds. The link model can put idle cycles after any RX beat and send a message in any number of beats whatever its header says. The reference model judges each response by the beats that were sent, as the interface specification's section Tags, generations and sessions gives.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it checks
+   * - ``test_read_okay_with_extra_beats``
+     - A 64 B read answered OKAY with len 0 in three beats is counted malformed and the read waits, then completes with its genuine answer. A second read that gets only such an answer times out in its window, and its late answer releases the tag
+   * - ``test_read_error_with_four_beats``, ``test_write_response_with_four_beats``
+     - SLVERR, DECERR and status 3 read responses in four beats, and write responses in two and four beats, are malformed, and the requests complete with their genuine answers
+   * - ``test_read_okay_with_wrong_beats``
+     - 256 B and 128 B reads answered in too few or too many beats, with the right beats under a wrong len, with idle cycles inside, and just ahead of the genuine answer
+   * - ``test_beats_with_idle_cycles``
+     - valid responses with 0 to 9 idle cycles between their beats, back to back, are claimed in per-ID order with their data, and nothing is malformed
+   * - ``test_inbound_write_with_wrong_beats`` (bridge build)
+     - inbound writes whose beats are not len+1 never reach the AXI master and get no answer, and a valid write from the same source behind them is performed
+   * - ``test_four_beat_stream``
+     - 64 reads of 256 B answered back to back take one RX beat per cycle, and R keeps at least 95% of the port rate
+
+``make test_reg_strobes`` runs ``dv/tb/test_reg_strobes.py`` on both builds. Every plain register is written with each single-byte PSTRB, and the value read back must merge the selected bytes into the old value within the register's fields. The action registers follow their own rules. Map entries 3, 551 and 1023 written with VALID clear read back their destination, and a destination staged that way goes live by read-modify-write, which the model checks on the TX port. ``make test_cpl_late`` runs ``dv/tb/test_cpl_late.py`` on the bridge build with a local epoch of 16 cycles. Local memory holds the answers of three reads and three writes past their status 3 answers and then returns their last R beats and B responses in the same one, two or three consecutive cycles, and CNT_CPL_LATE_DROPPED must grow by 2, 4 or 6.
 
 Unit tests of the port flops
 ----------------------------

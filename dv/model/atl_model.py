@@ -332,27 +332,31 @@ class RequesterModel:
 
     # Link receive
 
-    def judge(self, header, cycle, fits=True):
-        """Permitted verdicts for a response message the remote node sent."""
+    def judge(self, header, cycle, fits=True, broken=False):
+        """Permitted verdicts for a response message the remote node sent.
+
+        The rows of the outcome table apply from the top: an unknown type or broken framing is malformed, a
+        generation or session that differs is stale, an outstanding tag is claimed when source, type and
+        length fit, a quarantined tag is late whenever the source matches, and any other tag is a duplicate.
+        """
         entry = self.tags[header.tag]
+        if broken or header.mtype not in (MsgType.RD_RSP, MsgType.WR_RSP):
+            return {Verdict.MALFORMED}
         session_ok = self.cfg.session_valid and header.session == self.cfg.session
-        known_type = header.mtype in (MsgType.RD_RSP, MsgType.WR_RSP)
-        if not session_ok or header.gen != entry.gen or entry.request is None:
-            return {Verdict.STALE} if known_type else {Verdict.STALE, Verdict.MALFORMED}
+        if not session_ok or header.gen != entry.gen:
+            return {Verdict.STALE}
         request = entry.request
-        fits = fits and known_type and header.src == request.dest
+        source_ok = request is not None and header.src == request.dest
         if entry.state == LinkState.OUTSTANDING:
-            if not fits:
+            if not (fits and source_ok):
                 return {Verdict.MALFORMED}
             if request.racing or self.may_have_timed_out(request, cycle) or request.dest_failed_cycle is not None:
                 return {Verdict.CLAIM, Verdict.LATE}
             return {Verdict.CLAIM}
         if entry.state == LinkState.QUARANTINED:
-            return {Verdict.LATE} if fits else {Verdict.MALFORMED}
+            return {Verdict.LATE} if source_ok else {Verdict.MALFORMED}
         verdicts = {Verdict.DUPLICATE}
-        if not fits:
-            verdicts.add(Verdict.MALFORMED)
-        if not entry.return_busy:
+        if request is not None and not entry.return_busy:
             # The tag may already be allocated again under a new generation
             verdicts.add(Verdict.STALE)
         return verdicts
@@ -379,7 +383,7 @@ class RequesterModel:
         """The remote node put a response on the link; returns the permitted verdicts."""
         if fits is None:
             fits = self.response_fits(header, len(data_beats))
-        verdicts = self.judge(header, cycle, fits)
+        verdicts = self.judge(header, cycle, fits, broken=len(data_beats) > MAX_BEATS)
         certain = len(verdicts) == 1
         for verdict in verdicts:
             self.counters[COUNTED_VERDICTS[verdict]].add(certain)

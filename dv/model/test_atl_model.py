@@ -240,3 +240,26 @@ def test_response_beats_must_fit():
     model.on_completion(False, 1, ErrCode.NONE, 0, [0x5A], 40)
     model.on_completion(False, 2, ErrCode.REMOTE_SLVERR, 2, [0] * 4, 41)
     model.on_completion(True, 3, ErrCode.NONE, 0, [], 42)
+
+
+def test_outcome_rows_apply_from_the_top():
+    model = make_model(timebase_div=1, epoch_ticks=[105] * 4)
+    request = model.accept(False, 1, 0x40_0000_0000, 0, cycle=0)
+    model.on_transmit(request_header(model, request, 0, 1), [], 3)
+
+    # An unknown type is malformed before anything else is looked at
+    unknown = response_header(model, request, gen=0).with_fields(mtype=MsgType.RD_REQ)
+    assert model.on_response(unknown, [0], 10) == {Verdict.MALFORMED}
+
+    # A tag never allocated, with its generation and the session, is a duplicate
+    never = Header(mtype=MsgType.WR_RSP, tag=511, gen=0, session=model.cfg.session, src=100,
+                   dst=model.cfg.src_node)
+    assert model.on_response(never, [0], 11) == {Verdict.DUPLICATE}
+
+    # A quarantined tag is late from its own source whatever the type and length
+    model.on_completion(False, 1, ErrCode.READ_TIMEOUT, 2, [0], 3600)
+    misfit = response_header(model, request, mtype=MsgType.WR_RSP)
+    assert model.on_response(misfit.with_fields(src=5), [0], 4000) == {Verdict.MALFORMED}
+    assert model.on_response(response_header(model, request), [0] * 5, 4001) == {Verdict.MALFORMED}
+    assert model.on_response(misfit, [0, 0, 0], 4002) == {Verdict.LATE}
+    assert model.tags_in_use() == []

@@ -73,8 +73,8 @@ class FaultModel(RequesterModel):
             hook(request, header, cycle)
         return request
 
-    def judge(self, header, cycle, fits=True):
-        verdicts = super().judge(header, cycle, fits)
+    def judge(self, header, cycle, fits=True, broken=False):
+        verdicts = super().judge(header, cycle, fits, broken)
         entry = self.tags[header.tag]
         if verdicts == {Verdict.LATE} and entry.releasable:
             return {Verdict.LATE, Verdict.DUPLICATE}
