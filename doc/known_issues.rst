@@ -90,3 +90,15 @@ Weaknesses
      - ``test_local_token_goes_to_the_oldest`` checks which waiting request takes a returned token, not when. A token returned a cycle early or late passes it, and is caught by the exact waits of ``test_local_tokens_at_the_edge`` and by ``atl_credit_chk``.
    * - Latencies without a number in the specification
      - The interface specification gives no cycle count for some waits, so the tests allow a margin there: from the RX port to the matcher and from an abort to AXI near a timeout (the reference model accepts either outcome there), the allocation of a request behind a backlog when its destination fails (``DEST_FAILED`` is accepted for requests taken up to 32 cycles before FORCE_FAIL in the fault tests) and the length of a release walk (3,000 cycles in ``test_health``). Nor does it give the rise of ``lp_req`` when no port event has come since the link layer left low power on its own, so ``test_power`` then checks only that the rise comes no sooner than IDLE_CYCLES + 1 cycles after the last busy cycle. What a write of IDLE_CYCLES does to a count under way is not given either, and a rise counted from an event before such a write is not judged.
+   * - Framing of received messages
+     - The block relies on the link layer to deliver every message it starts whole and to take the credits of all its beats when it starts it (interface specification, Credits and tl_ready). A data-lane message whose eop never comes holds its receive queue, so on VC 0 every message behind it waits until reset, and a response without eop swallows the response behind it into one broken message. The testbench's link model keeps both rules, and no test breaks them.
+   * - Inbound drops in the bridge build
+     - The completer drops an inbound request of an unknown type, or one whose beats do not fit, without a counter, and in the requester build a VC 0 beat without sop after a whole message is not counted in CNT_INBOUND_DROPPED.
+   * - Class table entries above 255
+     - With the class table selected, a write to an index of 256 or more is ignored and a read returns the entry at the index modulo 256. The register map does not say what these indices do, and no test uses them.
+   * - Power monitor and a reset in the bridge environment
+     - The bridge environment clears the power monitor's state before the reset edge, so a reset while ``lp_req`` and ``lp_ack`` are both high would be reported as a handshake fault. No test resets there.
+   * - Low-power margins in the return test
+     - ``test_power_returns`` still allows 40 cycles for the rise of ``lp_req`` and 16 for its fall after the link leaves low power, where the interface specification now gives exact counts, which ``test_power`` checks.
+   * - Drain answers of several beats
+     - That a drain answer of more than one beat is dropped as malformed and releases nothing is checked by the link's unit test of broken framing only on the beat count the link passes on. No test sends such an answer at the top level.
