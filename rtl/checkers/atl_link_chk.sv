@@ -33,7 +33,8 @@ module atl_link_chk #(
     input logic [  1:0] out_sop,
     input logic [  1:0] out_eop,
     input logic [  3:0] out_beats_m1,
-    input logic [  5:0] out_mtype
+    input logic [  5:0] out_mtype,
+    input logic [  1:0] inb_len
 );
 
   import atl_pkg::*;
@@ -122,11 +123,35 @@ module atl_link_chk #(
   a_rx_vc1_verdict_room :
   assert property (@(posedge clk) disable iff (!live) vc1_verdict_push |-> vc1_verdict_room);
 
+  // The head register of a verdict FIFO is filled before its store
+  a_rx_vc1_verdict_head :
+  assert property (@(posedge clk) disable iff (!live)
+      u_rx.u_vc1.g_frame.store_valid |-> u_rx.u_vc1.g_frame.head_valid_q);
+
   // The VC 0 queue frames its messages only in the bridge build
   if (HAS_COMPLETER) begin : g_vc0_verdict
+    logic [1:0] inb_want_m1;
+
+    assign inb_want_m1 = (out_mtype[2:0] == 3'(MSG_WR_REQ)) ? inb_len : 2'd0;
+
     a_rx_vc0_verdict_room :
     assert property (@(posedge clk) disable iff (!live)
         u_rx.g_inbound.u_vc0.g_frame.verdict_push |-> u_rx.g_inbound.u_vc0.g_frame.verdict_room);
+    a_rx_vc0_verdict_head :
+    assert property (@(posedge clk) disable iff (!live)
+        u_rx.g_inbound.u_vc0.g_frame.store_valid |-> u_rx.g_inbound.u_vc0.g_frame.head_valid_q);
+
+    // A request that keeps its type has the beats that its header asks for
+    a_inb_fits_header :
+    assert property (@(posedge clk) disable iff (!live)
+        out_valid[0] && out_ready[0] && out_sop[0] && (out_mtype[2:0] != 3'd7) |->
+        (out_beats_m1[1:0] == inb_want_m1));
+  end else begin : g_no_inbound
+    // Requests are dropped in the requester build
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_inb_len;
+    assign unused_inb_len = ^inb_len;
+    /* verilator lint_on UNUSEDSIGNAL */
   end
 
   // Streams to the matcher (1) and the completer (0) carry whole messages, and
@@ -261,5 +286,6 @@ bind atl_link atl_link_chk #(
     .out_sop         ({rsp.sop, inb.sop}),
     .out_eop         ({rsp.eop, inb.eop}),
     .out_beats_m1    ({rsp.beats_m1, inb.beats_m1}),
-    .out_mtype       ({3'(rsp.hdr.mtype), 3'(inb.hdr.mtype)})
+    .out_mtype       ({3'(rsp.hdr.mtype), 3'(inb.hdr.mtype)}),
+    .inb_len         (inb.hdr.len)
 );

@@ -137,6 +137,7 @@ module atl_link_rx #(
       .in0_valid   (vc1_data_in),
       .in0_sop     (lk_rx_d_sop),
       .in0_eop     (lk_rx_d_eop),
+      .in0_want    ('0),
       .in0_data    (vc1_entry),
       .in0_mask    ({$bits(rsp_entry_t) {1'b1}}),
       .in1_valid   (1'b0),
@@ -177,7 +178,6 @@ module atl_link_rx #(
     logic                   head_broken;
     logic       [LEN_W-1:0] head_beats_m1;
     logic       [LEN_W-1:0] want_beats_m1;
-    logic                   fits;
     logic                   lane_write;
 
     assign data_entry = '{
@@ -194,16 +194,23 @@ module atl_link_rx #(
     assign lane_mask = '{eop: 1'b1, hdr: '1, data: '0, be: '0};
     assign lane_write = (lane_hdr.mtype == MSG_WR_REQ);
 
+    // The completer takes a write's beats from its len, so the queue marks a
+    // request whose real beats differ from its header broken too, and the
+    // completer drops it whole
+    assign want_beats_m1 = (data_hdr.mtype == MSG_WR_REQ) ? data_hdr.len : '0;
+
     atl_link_rxq #(
         .DEPTH      (RX_DEPTH_VC0),
         .WIDTH      ($bits(req_entry_t)),
-        .CHECK_BEATS(1'b1)
+        .CHECK_BEATS(1'b1),
+        .CHECK_FIT  (1'b1)
     ) u_vc0 (
         .clk         (clk),
         .rst_n       (rst_n),
         .in0_valid   (vc0_data_in),
         .in0_sop     (lk_rx_d_sop),
         .in0_eop     (lk_rx_d_eop),
+        .in0_want    (want_beats_m1),
         .in0_data    (data_entry),
         .in0_mask    ({$bits(req_entry_t) {1'b1}}),
         .in1_valid   (vc0_hdr_in),
@@ -219,15 +226,9 @@ module atl_link_rx #(
         .count       (count_vc0)
     );
 
-    // The completer takes a write's beats from its len, so a request whose real
-    // beats differ from its header gets the unknown type too and is dropped
-    // whole there
-    assign want_beats_m1 = (head.hdr.mtype == MSG_WR_REQ) ? head.hdr.msg.len : '0;
-    assign fits = !head_start || (!head_broken && (head_beats_m1 == want_beats_m1));
-
     always_comb begin
       inb.hdr        = pack_msg_fields(head.hdr.msg);
-      inb.hdr.mtype  = fits ? head.hdr.mtype : MSG_BROKEN;
+      inb.hdr.mtype  = head_broken ? MSG_BROKEN : head.hdr.mtype;
       inb.hdr.addr   = head.hdr.addr;
       inb.hdr.prot   = head.hdr.prot;
       inb.hdr.tclass = head.hdr.tclass;
@@ -256,6 +257,7 @@ module atl_link_rx #(
         .in0_valid   (vc0_data_in),
         .in0_sop     (lk_rx_d_sop),
         .in0_eop     (lk_rx_d_eop),
+        .in0_want    ('0),
         .in0_data    (lk_rx_d_sop),
         .in0_mask    (1'b1),
         .in1_valid   (vc0_hdr_in),

@@ -3,11 +3,14 @@
 // different banks. Reads run one cycle ahead into a two-entry output stage.
 // With CHECK_BEATS the queue also frames the messages of port 0 (the data
 // lane) and shows a multi-beat message only once its end is in, together with
-// its real beat count and whether its framing was broken.
+// its real beat count and whether its framing was broken. With CHECK_FIT a
+// message whose real beats differ from those its first beat asks for is
+// marked broken as it is written, so the reader needs no compare.
 module atl_link_rxq #(
     parameter  int unsigned DEPTH       = 32,
     parameter  int unsigned WIDTH       = 706,
     parameter  bit          CHECK_BEATS = 1'b0,
+    parameter  bit          CHECK_FIT   = 1'b0,
     localparam int unsigned CNT_W       = $clog2(DEPTH + 3),
     localparam int unsigned PTR_W       = $clog2(DEPTH),
     localparam int unsigned BANK_WORDS  = DEPTH / 2,
@@ -19,6 +22,7 @@ module atl_link_rxq #(
     input  logic             in0_valid,
     input  logic             in0_sop,
     input  logic             in0_eop,
+    input  logic [LEN_W-1:0] in0_want,
     input  logic [WIDTH-1:0] in0_data,
     input  logic [WIDTH-1:0] in0_mask,
     input  logic             in1_valid,
@@ -162,7 +166,8 @@ module atl_link_rxq #(
 
   if (CHECK_BEATS) begin : g_frame
     // A message waits for a verdict only once two of its beats are in the
-    // queue, so half the queue depth is enough for the verdicts
+    // queue, so half the queue depth is enough for the verdicts. One of them
+    // sits in the head register.
     localparam int unsigned HOLD_DEPTH = DEPTH / 2;
     localparam logic [LEN_W-1:0] MAX_BEATS_M1 = '1;
 
@@ -179,15 +184,15 @@ module atl_link_rxq #(
     logic                 over;
     logic                 broken;
     logic     [LEN_W-1:0] beats_m1;
+    logic                 one_beat_misfit;
+    logic                 beats_misfit;
     frame_t               in0_frame;
     frame_t               in1_frame;
     frame_t               head;
     logic                 verdict_push;
     logic                 verdict_room;
-    logic                 verdict_valid;
     logic                 verdict_pop;
     verdict_t             verdict_in;
-    verdict_t             verdict_out;
     logic                 gate_open;
 
     // Message framing on port 0. A beat taken while no message is open starts
@@ -213,8 +218,36 @@ module atl_link_rxq #(
       end
     end
 
+    // Fit against the beats that the first beat's header asks for
+    if (CHECK_FIT) begin : g_fit
+      logic [LEN_W-1:0] want_q;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          want_q <= '0;
+        end else if (in0_valid && start) begin
+          want_q <= in0_want;
+        end
+      end
+
+      assign one_beat_misfit = (in0_want != '0);
+      assign beats_misfit    = (beats_m1 != want_q);
+    end else begin : g_no_fit
+      assign one_beat_misfit = 1'b0;
+      assign beats_misfit    = 1'b0;
+
+      /* verilator lint_off UNUSEDSIGNAL */
+      logic unused_want;
+      assign unused_want = ^in0_want;
+      /* verilator lint_on UNUSEDSIGNAL */
+    end
+
     // A one-beat message carries its verdict in its own entry
-    assign in0_frame = '{start: start, hold: start && !in0_eop, broken: start && !in0_sop};
+    assign in0_frame = '{
+            start: start,
+            hold: start && !in0_eop,
+            broken: start && (!in0_sop || one_beat_misfit)
+        };
     assign in1_frame = '{start: 1'b1, hold: 1'b0, broken: in1_broken};
 
     assign in0_word = {in0_frame, in0_data};
@@ -225,34 +258,66 @@ module atl_link_rxq #(
     // A multi-beat message gets its verdict at its eop, or at its fifth beat
     // already, so that a message longer than the queue cannot stall it
     assign verdict_push = in0_valid && !start && !decided_q && (in0_eop || over);
-    assign verdict_in = '{broken: broken, beats_m1: beats_m1};
+    assign verdict_in = '{broken: broken || beats_misfit, beats_m1: beats_m1};
+
+    // Verdict queue with its head in flops
+    //
+    // The reader's header and beat count leave the unit after a short share
+    // of the cycle, so the verdict at the head must not come through the
+    // queue's read mux. A verdict goes straight into an empty head register,
+    // so the register adds no cycle.
+    logic     head_valid_q;
+    verdict_t head_verdict_q;
+    logic     head_load;
+    logic     bypass;
+    logic     store_push;
+    logic     store_room;
+    logic     store_valid;
+    verdict_t store_out;
+
+    assign head_load    = !head_valid_q || verdict_pop;
+    assign bypass       = head_load && !store_valid;
+    assign store_push   = verdict_push && !bypass;
+    assign verdict_room = bypass || store_room;
 
     /* verilator lint_off PINCONNECTEMPTY */
     atl_fifo #(
-        .DEPTH(HOLD_DEPTH),
+        .DEPTH(HOLD_DEPTH - 1),
         .WIDTH($bits(verdict_t))
     ) u_verdict (
         .clk      (clk),
         .rst_n    (rst_n),
-        .in_valid (verdict_push),
-        .in_ready (verdict_room),
+        .in_valid (store_push),
+        .in_ready (store_room),
         .in_data  (verdict_in),
-        .out_valid(verdict_valid),
-        .out_ready(verdict_pop),
-        .out_data (verdict_out),
+        .out_valid(store_valid),
+        .out_ready(head_load),
+        .out_data (store_out),
         .count    ()
     );
     /* verilator lint_on PINCONNECTEMPTY */
 
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        head_valid_q   <= 1'b0;
+        head_verdict_q <= '0;
+      end else if (head_load) begin
+        head_valid_q <= store_valid || verdict_push;
+        if (store_valid || verdict_push) begin
+          head_verdict_q <= store_valid ? store_out : verdict_in;
+        end
+      end
+    end
+
     // The head of a multi-beat message waits for its verdict
     assign head         = frame_t'(stage_data[RAM_W-1:WIDTH]);
-    assign gate_open    = !head.hold || verdict_valid;
+    assign gate_open    = !head.hold || head_valid_q;
     assign out_valid    = stage_valid && gate_open;
     assign stage_ready  = out_ready && gate_open;
     assign verdict_pop  = out_valid && out_ready && head.hold;
     assign out_start    = head.start;
-    assign out_broken   = head.hold ? verdict_out.broken : head.broken;
-    assign out_beats_m1 = head.hold ? verdict_out.beats_m1 : '0;
+    assign out_broken   = head.hold ? head_verdict_q.broken : head.broken;
+    assign out_beats_m1 = head.hold ? head_verdict_q.beats_m1 : '0;
   end else begin : g_plain
     assign in0_word      = in0_data;
     assign in0_word_mask = in0_mask;
@@ -267,7 +332,7 @@ module atl_link_rxq #(
     // Without framing the queue keeps no message state
     /* verilator lint_off UNUSEDSIGNAL */
     logic unused_frame;
-    assign unused_frame = ^{in0_sop, in0_eop, in1_broken};
+    assign unused_frame = ^{in0_sop, in0_eop, in0_want, in1_broken};
     /* verilator lint_on UNUSEDSIGNAL */
   end
 

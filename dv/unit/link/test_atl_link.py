@@ -1135,3 +1135,45 @@ async def test_rx_back_to_back(dut):
         for record, message_got in zip(driver.sent, got):
             assert message_got["data"] == [data for _, data, _ in record["beats"]]
             assert message_got["beats_m1"] == len(record["beats"]) - 1
+
+
+@cocotb.test()
+async def test_rx_verdicts_wait_for_reader(dut):
+    """Multi-beat messages that pile up behind a stalled reader keep their own counts and types,
+    fits and misfits alike, and leave in order once the reader takes them."""
+    await start(dut)
+    link = LinkLayer(dut)
+    cycles = Cycles(dut)
+    monitors = {1: StreamMonitor(dut, "rsp", cycles, ready_rate=0.0),
+                0: StreamMonitor(dut, "inb", cycles, ready_rate=0.0)}
+    driver = RxDriver(dut, link, cycles)
+    expected = {0: [], 1: []}
+
+    # Two-beat responses fill most of VC 1, one in four with a header that asks for other beats
+    for tag in range(28):
+        length = 1 if tag % 4 else random.choice((0, 2, 3))
+        beats = with_beats(MSG_RD_RSP, tag, length, 0, 2)
+        driver.add_message(1, beats, gaps=[random.choice((0, 0, 1)) for _ in beats])
+        expected[1].append((MSG_RD_RSP, 1, beats))
+
+    # Two-beat requests fill most of VC 0, and only a write with len 1 fits
+    for tag in range(14):
+        mtype = MSG_RD_REQ if tag % 5 == 4 else MSG_WR_REQ
+        length = 1 if tag % 3 else random.choice((0, 2, 3))
+        beats = with_beats(mtype, 50 + tag, length, 0, 2)
+        driver.add_message(0, beats, gaps=[random.choice((0, 0, 1)) for _ in beats])
+        fits = mtype == MSG_WR_REQ and length == 1
+        expected[0].append((mtype if fits else MSG_BROKEN, 1 if fits else None, beats))
+
+    await driver.run()
+    await wait_cycles(dut, 20)
+    for monitor in monitors.values():
+        assert monitor.messages == [], f"{monitor.prefix} taken while its ready was low"
+    for monitor in monitors.values():
+        monitor.ready_rate = 0.6
+    await settle(dut, link, driver)
+    check_messages(monitors[1], expected[1], RSP_FIELDS)
+    if has_completer(dut):
+        check_messages(monitors[0], expected[0], REQ_FIELDS)
+    else:
+        assert monitors[0].messages == []
