@@ -1,7 +1,7 @@
 Design review record
 ====================
 
-The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second review of the plan added cases 1 to 6 at the end of the table, and the Murphi models added their own counterexamples (M and P rows). Every fault below was fixed in the plan or the design, except M5, which is a rule on the link layer and the remote node. Later changes to the timeout pipeline, the error log capture and the low-power wake were reviewed the same way (C rows), and the L rows are faults that tests of those changes found. The registered reset was reviewed the same way (S rows), and so was the move of allocation and fast fail to registered inputs (A rows). Any test that fails is listed in the known-issues list.
+The plan was reviewed before design work by reviewers who had no part in it and worked concrete cases through it. A second review of the plan added cases 1 to 6 at the end of the table, and the Murphi models added their own counterexamples (M and P rows). Every fault below was fixed in the plan or the design, except M5, which is a rule on the link layer and the remote node. Later changes to the timeout pipeline, the error log capture and the low-power wake were reviewed the same way (C rows), and the L rows are faults that tests of those changes found. The registered reset was reviewed the same way (S rows), and so was the move of allocation and fast fail to registered inputs (A rows). The framing of received messages by their real beats was reviewed the same way (B rows), and B1, B2 and B5 are faults that tests and synthesis found around it. Every B row was fixed except B4, which is a rule on the link layer. Any test that fails is listed in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -267,3 +267,28 @@ The plan was reviewed before design work by reviewers who had no part in it and 
      - low
      - The specification describes the input registers, the answer queues and the send stage, bounds what the completer holds, and leaves the choice between status 3 and the local answer to whichever is queued first. The requirements ask only for a local timeout with error responses, and every request is still answered exactly once.
      - ``test_cpl_credit.test_cpl_credit_reads_held``, ``test_cpl_credit.test_cpl_credit_writes_held``, ``test_cpl_credit.test_cpl_credit_both_held``
+   * - B1
+     - A 64 B read is answered by a read response with len 0 and status OKAY in three beats. The receive side gave the matcher a beat count derived from the header, so the fit test compared the header with itself, the response was claimed and the reorder buffer's beat check failed. An error response in four beats completed the read with its error, and a write response in four beats completed the write.
+     - high
+     - Each receive queue frames the data-lane messages, counts their beats and passes a message of more than one beat on only with its real count, once its last beat is in. The matcher compares the real count with the request.
+     - ``test_rsp_beats`` and ``test_rsp_beats_bridge``, ``test_unit_link`` (``test_rx_response_beats``, ``test_rx_idle_between_beats``)
+   * - B2
+     - An inbound write request with len 3 arrives in two beats. The completer took its beat count from len, so it sent AWLEN 3 to local memory and took the beats of the next message as write data.
+     - high
+     - The receive side compares a write request's real beats with len+1 and gives a misfit the unknown type, which the completer takes and drops whole.
+     - ``test_rsp_beats_bridge.test_inbound_write_with_wrong_beats``, ``test_unit_link`` (``test_rx_inbound_write_beats``)
+   * - B3
+     - A 4-beat write arrives on the data lane with 5 VC 0 credits. After two of its beats the link layer sends three read requests on the header lane. The held write waits for its last two beats, the reads wait behind it, and no credit is left for the rest of the write, so VC 0 stops until reset.
+     - high
+     - The link layer takes the credits of every beat of a message when it starts it, as the block's own TX does, and the interface specification says so. The testbench's link model takes them that way.
+     - ``test_bridge``, ``test_storm_bridge`` and ``test_ranges_bridge``, whose link model sends header-lane requests between the beats of writes
+   * - B4
+     - A message whose eop never comes, for example a 3-beat write without eop followed only by header-lane requests, holds VC 0 until reset, and a response without eop swallows the response behind it.
+     - medium
+     - None in the block. The link layer delivers every message it starts whole, and the block drops a broken message once its framing shows it.
+     - Listed in the known-issues list
+   * - B5
+     - Synthesis of the bridge build timed the completer's header type through the verdict queue's read, the fit compare and the type select, 813 ps after the clock against 270 ps at the port.
+     - medium
+     - The verdict queue has an output register, and the VC 0 fit test is folded into the verdict as the message is written, so the header type comes from flops through one select.
+     - ``make synth``, and the unit layouts of the link interface
