@@ -187,18 +187,20 @@ A queue stores only the header fields that its reader uses, because a RAM column
      - Bits
    * - VC 1
      - both
-     - first and last flags, the fields the matcher reads (type, tag, generation, session, source, length, status and marker) and 512 data bits, without byte enables
-     - 550
+     - the last flag, three framing flags (start, held, broken), the fields the matcher reads (type, tag, generation, session, source, length, status and marker) and 512 data bits, without byte enables
+     - 552
    * - VC 0
      - bridge
-     - first and last flags, every request field but the destination and status, 512 data bits and 64 byte enables
-     - 681
+     - the last flag, three framing flags, every request field but the destination and status, 512 data bits and 64 byte enables
+     - 683
    * - VC 0
      - requester
      - the first-beat flag only, so that each dropped message is counted once
      - 1
 
 A header-lane entry in the bridge's VC 0 queue writes only its flags and header columns, to save RAM power.
+
+The VC 1 queue and the bridge's VC 0 queue frame the data-lane messages as they are written. A beat taken while no message is open starts one, and the beat with eop ends it. The queue counts the beats, and a start without sop, a sop inside a message or a fifth beat marks the message broken. A one-beat message keeps its verdict in its own framing flags. A message of more than one beat is marked held in its first entry, and its verdict (the real beat count and the broken flag) goes at its end into a small flop queue of half the queue depth, whose head sits in a register. A held first beat waits at the read stage until its verdict is at the head, so a multi-beat message reaches its reader only once its last beat is in, and back-to-back messages still leave at one beat per cycle. A message of more than four beats gets its verdict at its fifth beat, so that it can never hold the queue on its own credit. In the bridge's VC 0 queue the beats that a message's first header asks for (len for a write, none otherwise) are registered at the first beat, and a message whose count differs is broken too, so the completer needs no compare. The reader sees a broken message as type 7, which the matcher counts as malformed and the completer drops whole.
 
 The low-power control has three states: run, request and exit. ``lp_req`` is a flop loaded from the next state, so it rises and falls in the same cycle as the state. ``lp_block`` is high in every state but run, and while it is high ingress allocates nothing, the TX stage sends nothing and the drain timers stand still. A reset puts the state machine into exit rather than run, because the link layer may still be in its low-power state from before the reset. Nothing is then sent until ``lp_ack`` is low, while ``lp_req`` stays low from the first edge of the reset.
 

@@ -126,8 +126,8 @@ same word in one cycle return the old word, as in the simulation model.
    ``u_ort.u_ctx``, ``u_ort.u_free`` | ``fakeregfile_128x64`` | 12 | 12
    ``u_completer.u_ctx`` | ``fakeregfile_128x64`` | none | 2
    ``u_completer.u_data`` | ``fakeregfile_64x64`` | none | 8
-   ``u_link.u_rx`` VC 1 queue (two banks of 550 bits) | ``fakeregfile_32x46`` | 24 | 24
-   ``u_link.u_rx`` VC 0 queue (two banks of 681 bits, flops in the requester build) | ``fakeregfile_32x46`` | none | 30
+   ``u_link.u_rx`` VC 1 queue (two banks of 552 bits) | ``fakeregfile_32x46`` | 24 | 24
+   ``u_link.u_rx`` VC 0 queue (two banks of 683 bits, flops in the requester build) | ``fakeregfile_32x46`` | none | 30
    ``u_ingress.u_wbuf.u_data`` | ``fakeregfile_32x46`` | 13 | 13
    ``u_timeout.u_timer_ram`` | ``fakeregfile_32x46`` | 8 | 8
    ``u_ingress.u_pipe.u_map`` (1,024 x 11) | ``fakeram_512x8`` | 4 | 4
@@ -149,22 +149,24 @@ pessimistic of the two. Neither replaces a timed layout.
    :header: Build, Cells, Registers, Area (um²), Clock gates, Slack by layout estimate (ps), Worst slack by ideal clocks (ps), Total negative slack (ps)
    :delim: |
 
-   requester | 417,369 | 67,904 | 79,396 | 242 | +25 | +272.6 | 0
-   bridge | 529,606 | 95,059 | 100,660 | 294 | +1 | +46.6 | 0
+   requester | 416,160 | 68,029 | 79,481 | 242 | +2 | -30.8 | -481.9
+   bridge | 535,400 | 95,258 | 101,017 | 294 | +12 | +47.9 | 0
 
 By the layout estimate, the latest path of the requester build runs from the
-response matcher's tag register (``u_rsp_match/s1_tag_q``) to a bank
-clock-gate enable of the table state (``u_ort/u_state``). That of the bridge
-build runs from the local base register (``u_regs/local_base_q``) through the
-completer's local address add to its AR slice. By ideal clocks the worst
-paths are these.
+destination command register (``u_regs/cmd_dest_q``) to a bank clock-gate
+enable of the health manager (``u_health``). That of the bridge build runs
+from the response matcher's tag register (``u_rsp_match/s1_tag_q``) to a bank
+clock-gate enable of the table state (``u_ort/u_state``). By ideal clocks the
+worst paths are these. The requester build misses by ideal clocks on a path
+inside the reorder buffer whose RTL the last change did not touch (see Ideal-clock
+slack between runs in the known-issues list).
 
 .. csv-table:: Worst paths by ideal clocks (``make synth``)
    :header: Build, Start, End, Slack (ps)
    :delim: |
 
-   requester | ``u_rob/link_tag_q`` | ``u_rob/g_list[0].u_list.cnt_bank`` | +272.6
-   bridge | ``u_completer/u_r_slice.data_q`` | ``u_completer/u_slots.chunk_q`` | +46.6
+   requester | ``u_rob/g_list[0].u_list.cand_token`` | ``u_rob/g_list[0].u_list.prio_any_q`` | -30.8
+   bridge | ``u_completer/u_r_slice.data_q`` | ``u_completer/u_timer.u_queue.wr_ptr`` | +47.9
 
 Neither build has a path from the ingress through the health manager or the
 reorder buffer and back, because the ingress takes the health state and its
@@ -174,22 +176,25 @@ The units hold the cells below. The top module of each build holds the reset
 register and its copies (9 flops in the requester build and 10 in the bridge
 build) and 12 other cells. ``units.txt`` and ``budgets.txt`` also give the
 area of each unit and its slack under the port budgets. Timed alone under
-the budgets of ``syn/unit_budgets.sdc``, every unit of both builds meets the
-clock.
+the budgets of ``syn/unit_budgets.sdc``, three units miss the clock before
+layout repair: the requester build's table by 72.7 ps (from ``tx.req_abort``
+to its event outputs), and the bridge build's link interface by 38.4 ps (from
+``req_data.valid`` through to ``cpl_data.ready``) and completer by 72.5 ps.
+Every other unit meets it. The unit layouts decide, with their own repair.
 
 .. csv-table:: Units of the builds (``make synth``)
    :header: Unit, "Cells, requester", "Registers, requester", "Macros, requester", "Cells, bridge", "Registers, bridge", "Macros, bridge"
    :delim: |
 
-   ``atl_ingress`` | 21,815 | 4,504 | 27 | 22,243 | 4,504 | 27
-   ``atl_ort`` | 47,648 | 5,073 | 12 | 46,959 | 5,073 | 12
-   ``atl_timeout`` | 75,448 | 11,820 | 8 | 78,952 | 11,820 | 8
-   ``atl_health`` | 83,016 | 8,404 | 0 | 80,995 | 8,404 | 0
-   ``atl_rsp_match`` | 3,465 | 1,120 | 0 | 3,470 | 1,120 | 0
-   ``atl_rob`` | 164,450 | 31,806 | 50 | 161,692 | 31,806 | 50
-   ``atl_link`` | 11,515 | 3,169 | 24 | 21,110 | 5,870 | 54
-   ``atl_regs`` | 9,991 | 1,999 | 0 | 9,980 | 1,999 | 0
-   ``atl_completer`` | none | none | none | 104,183 | 24,453 | 10
+   ``atl_ingress`` | 21,924 | 4,504 | 27 | 21,943 | 4,504 | 27
+   ``atl_ort`` | 46,633 | 5,073 | 12 | 47,480 | 5,073 | 12
+   ``atl_timeout`` | 76,420 | 11,820 | 8 | 77,102 | 11,820 | 8
+   ``atl_health`` | 82,794 | 8,404 | 0 | 84,662 | 8,404 | 0
+   ``atl_rsp_match`` | 3,470 | 1,120 | 0 | 3,475 | 1,120 | 0
+   ``atl_rob`` | 163,090 | 31,806 | 50 | 162,652 | 31,806 | 50
+   ``atl_link`` | 12,141 | 3,294 | 24 | 22,109 | 6,071 | 54
+   ``atl_regs`` | 9,667 | 1,999 | 0 | 9,651 | 1,999 | 0
+   ``atl_completer`` | none | none | none | 106,304 | 24,451 | 10
 
 Units at reduced size
 ---------------------
