@@ -27,7 +27,7 @@ define pnr_unit
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "no flow at '$(FLOW_HOME)': set FLOW_HOME"; exit 1; }
 	rm -rf $(4); mkdir -p $(4)
 	cd $(4) && $(MAKE) --no-print-directory -j1 -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(PNR_CONFIG) \
-	  WORK_HOME=$(4) DESIGN_NAME=$(2) DESIGN_NICKNAME=$(2) SYNTH_NETLIST_FILES=$(abspath $(3)) \
+	  WORK_HOME=$(4) DESIGN_NAME=$(2) DESIGN_NICKNAME=$(2) PNR_BUILD=$(1) SYNTH_NETLIST_FILES=$(abspath $(3)) \
 	  OPENROAD_EXE=$(LAYPNR_EXE) NUM_CORES=$(PNR_CORES) $(PNR_OPTIONS) > $(4)/flow.log 2>&1 \
 	  || { tail -30 $(4)/flow.log; echo "layout of $(2) ($(1)) ended early, log $(4)/flow.log"; exit 1; }
 	cp $(call pnr_results,$(4),$(2))/6_final.v $(4)/$(2).v
