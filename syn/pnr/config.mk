@@ -28,9 +28,9 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Per-unit settings
 #
-# A setting X takes X_<unit> where the unit has one and the default below
-# otherwise.
-unit_setting = $(if $(filter undefined,$(origin $(1)_$(DESIGN_NAME))),$(2),$($(1)_$(DESIGN_NAME)))
+# A setting X takes X_<unit>_<build> where the layout of that build has one,
+# then X_<unit>, and the default below otherwise. PNR_BUILD names the build.
+unit_setting = $(if $(filter undefined,$(origin $(1)_$(DESIGN_NAME)_$(PNR_BUILD))),$(if $(filter undefined,$(origin $(1)_$(DESIGN_NAME))),$(2),$($(1)_$(DESIGN_NAME))),$($(1)_$(DESIGN_NAME)_$(PNR_BUILD)))
 
 # Units with many macros get a sparser core and a lower density: the table
 # found its rows too full for some 600 hold fixes at 40%, and the macro units
@@ -69,8 +69,12 @@ export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_grid.tcl
 
 # The clock pin is placed at the middle of the top edge. Left to the pin
 # placer it landed near a corner of the completer, whose tree then grew by
-# some 100 ps, and the port clock's latency spread with it.
-export IO_CONSTRAINTS = $(PNR_DIR)clock_pin.tcl
+# some 100 ps, and the port clock's latency spread with it. The requester
+# build's reorder buffer is the exception: with the pin at the middle it
+# missed hold at WC by 55.6 ps into its lane 1 completion codes, and with
+# the pin where the pin placer puts it, it meets every check.
+export IO_CONSTRAINTS = $(call unit_setting,IO_CONSTRAINTS,$(PNR_DIR)clock_pin.tcl)
+IO_CONSTRAINTS_atl_rob_requester =
 
 # The router left violations at the pin columns of mirrored macros in the
 # ingress, the reorder buffer and the completer, and a few between the vias
