@@ -21,10 +21,12 @@ Missed targets and steps not run
      - State and reason
    * - ``make pnr`` as one command
      - Not run as one command. Its steps were run on one ``make synth`` run: every ``make layout_<build>_<unit>`` and ``make pnr_table``. The layout notes give the figures.
-   * - Layout of the requester build's reorder buffer with the constraint file as it stands
-     - Misses at WC by 72.2 ps of hold and 25.9 ps of setup (``make layout_requester_atl_rob``). A second layout with repair aiming 20 ps past in setup and 80 ps past in hold met setup by 22.0 ps and missed hold by 31.3 ps. The layout in the layout notes passes with ``ret.tag`` at 30% and ``alloc.append_token`` at 80% on the driver's side, stricter for the unit than the file's 35% and 75%, and its neighbours were laid out with the file's shares. With the file as it stands, 16 of the 17 units pass. The layout with the file gave the same figures when it was repeated on a fresh synthesis run.
+   * - Layout of the bridge build's reorder buffer
+     - Misses at WC by 189.3 ps of hold into the lane 1 completion code registers and by 6.3 ps of setup at ``ret.tag``, and at BC by 0.6 ps of hold (``make layout_bridge_atl_rob``). A second layout with the clock pin left to the pin placer missed by 153.1 ps of setup and 212.5 ps of hold at WC. The clock tree reaches those registers about 500 ps after the clock pin at WC while the input's virtual clock starts from the soonest arrival at BC (see Port clock latency across corners below). 16 of the 17 units pass.
+   * - Synthesis of the requester build by ideal clocks
+     - ``make synth`` gives the requester build -30.8 ps of worst slack by ideal clocks (-481.9 ps in all), inside the reorder buffer's list from ``cand_token`` to ``prio_any_q``, whose RTL the last change did not touch, while the layout estimate meets the clock by 2 ps and the unit's layout meets it. Timed alone under the unit budgets, the requester build's table misses by 72.7 ps and the bridge build's link interface and completer by 38.4 ps and 72.5 ps before layout repair, and their layouts meet the clock. The bridge build meets the clock by both figures.
    * - Reduced-size layouts
-     - Not run on this RTL. Every unit has a passing layout at full size, the requester build's reorder buffer under two stricter shares (see above), so none was needed to sign a unit off.
+     - Not run on this RTL.
 
 Weaknesses
 ----------

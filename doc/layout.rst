@@ -129,7 +129,7 @@ Floorplan and settings
 ----------------------
 
 All units run the stock flow for ASAP7 with the settings below. A setting
-``X`` can be given for one unit as ``X_<unit>`` in ``syn/pnr/config.mk``.
+``X`` can be given for one unit as ``X_<unit>``, or for the layout of one build of a unit as ``X_<unit>_<build>``, in ``syn/pnr/config.mk``.
 
 .. csv-table::
    :header: Setting, Value, Reason
@@ -143,7 +143,7 @@ All units run the stock flow for ASAP7 with the settings below. A setting
    ``IO_PLACER_H``, ``IO_PLACER_V`` | M4 and M5, for ``atl_link`` M4 and M6, M5 and M7 | The link interface has 6,574 ports. On two layers each way its die is sized by its cells, not by its pins.
    ``MACRO_PLACE_HALO``, ``MACRO_ROWS_HALO_X`` | 10 um by 4 um, rows 10 um clear of a macro's sides | Keeps the channel in front of the pin column free of cells and rows.
    ``POST_MACRO_PLACE_TCL`` | ``syn/pnr/macro_grid.tcl`` | Snaps each macro to the M5 track grid.
-   ``IO_CONSTRAINTS`` | ``syn/pnr/clock_pin.tcl`` | Places ``clk`` on M5 at the middle of the top edge. Left to the pin placer it can land near a corner, and the deeper tree from there widens the port clock's latency spread, which every port's hold padding must cover.
+   ``IO_CONSTRAINTS`` | ``syn/pnr/clock_pin.tcl`` | Places ``clk`` on M5 at the middle of the top edge. Left to the pin placer it can land near a corner, and the deeper tree from there widens the port clock's latency spread, which every port's hold padding must cover. The requester build's reorder buffer keeps the pin placer's choice, with which it meets hold.
    ``PRE_GLOBAL_ROUTE_TCL``, ``MACRO_PIN_FENCE`` | ``syn/pnr/macro_pins.tcl``, ``all`` | Fences the macro pin columns on M5.
    ``PLACE_DENSITY``, ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` | 0.60, 0.50 for ``atl_rob``, ``atl_ort`` and ``atl_ingress``, 1 site | Lower density where the macros crowd the routing, and one site of padding to spread the small cells of wide selects.
    ``GLOBAL_PLACEMENT_ARGS`` | ``-routability_target_rc_metric 0.7 -routability_max_inflation_ratio 5`` | Swells the cells of crowded areas until the busiest 1% of the routing grid is at 70% of its capacity.
@@ -189,60 +189,50 @@ The figures come from the layouts of each unit on the netlists of one
 ``make synth`` run, each laid out with ``make layout_<build>_<unit>`` and
 read with ``make pnr_table``. ``make pnr`` itself was not run as one
 command. Slacks are the worst end at each corner after extraction, in ps.
-All 17 layouts in the table pass at full size, one of them under two
-stricter shares (see below). The crossing check passed in both builds,
-on 8,169 crossings of the requester build and 9,892 of the bridge build.
+16 of the 17 layouts pass at full size with the configuration and the
+constraint file as they stand. The crossing check passed in both builds, on
+8,175 crossings of the requester build and 9,899 of the bridge build.
 
 .. csv-table:: Unit layouts at full size (``make layout_<build>_<unit>``, ``make pnr_table``)
    :header: Unit, Build, Cells, Macros, Core (um²), Setup WC, Hold WC, Setup BC, Hold BC, DRC, Unrouted, Result
    :delim: |
 
-   ``atl_ingress`` | requester | 41,461 | 27 | 25,826 | +25.6 | +37.4 | +89.4 | +21.1 | 0 | 0 | pass
-   ``atl_ort`` | requester | 66,819 | 12 | 30,366 | +45.9 | +33.3 | +224.1 | +19.6 | 0 | 0 | pass
-   ``atl_timeout`` | requester | 91,965 | 8 | 26,454 | +9.3 | +38.8 | +304.5 | +6.5 | 0 | 0 | pass
-   ``atl_health`` | requester | 98,447 | 0 | 25,325 | +137.0 | +73.3 | +272.9 | +18.2 | 0 | 0 | pass
-   ``atl_rsp_match`` | requester | 6,835 | 0 | 1,278 | +200.4 | +28.4 | +349.3 | +7.4 | 0 | 0 | pass
-   ``atl_rob`` | requester | 206,943 | 50 | 105,607 | +4.1 | +35.9 | +54.9 | +25.0 | 0 | 0 | pass
-   ``atl_link`` | requester | 34,180 | 24 | 13,624 | +2.4 | +32.6 | +158.2 | +21.6 | 0 | 0 | pass
-   ``atl_regs`` | requester | 13,341 | 0 | 3,357 | +29.5 | +32.9 | +200.8 | +8.6 | 0 | 0 | pass
-   ``atl_ingress`` | bridge | 40,122 | 27 | 25,852 | +25.9 | +33.2 | +89.6 | +22.0 | 0 | 0 | pass
-   ``atl_ort`` | bridge | 66,470 | 12 | 30,272 | +43.6 | +39.2 | +231.2 | +17.9 | 0 | 0 | pass
-   ``atl_timeout`` | bridge | 98,616 | 8 | 27,233 | +19.0 | +47.6 | +267.4 | +4.1 | 0 | 0 | pass
-   ``atl_health`` | bridge | 94,943 | 0 | 24,991 | +90.0 | +54.1 | +254.8 | +18.0 | 0 | 0 | pass
-   ``atl_rsp_match`` | bridge | 7,251 | 0 | 1,280 | +217.0 | +31.3 | +347.6 | +10.3 | 0 | 0 | pass
-   ``atl_rob`` | bridge | 209,912 | 50 | 105,414 | +10.9 | +27.4 | +42.9 | +16.9 | 0 | 0 | pass
-   ``atl_link`` | bridge | 63,281 | 54 | 28,705 | +19.6 | +32.6 | +158.2 | +16.9 | 0 | 0 | pass
-   ``atl_regs`` | bridge | 13,111 | 0 | 3,357 | +28.9 | +32.0 | +199.5 | +8.8 | 0 | 0 | pass
-   ``atl_completer`` | bridge | 141,827 | 10 | 43,155 | +17.2 | +48.3 | +160.1 | +13.6 | 0 | 0 | pass
+   ``atl_ingress`` | requester | 39,432 | 27 | 25,826 | +25.8 | +28.1 | +89.5 | +20.8 | 0 | 0 | pass
+   ``atl_ort`` | requester | 68,573 | 12 | 30,178 | +45.8 | +33.4 | +219.2 | +16.8 | 0 | 0 | pass
+   ``atl_timeout`` | requester | 92,715 | 8 | 26,727 | +29.0 | +16.0 | +279.1 | +10.7 | 0 | 0 | pass
+   ``atl_health`` | requester | 99,963 | 0 | 25,334 | +167.1 | +62.2 | +299.3 | +14.9 | 0 | 0 | pass
+   ``atl_rsp_match`` | requester | 7,284 | 0 | 1,280 | +211.2 | +28.3 | +347.8 | +9.1 | 0 | 0 | pass
+   ``atl_rob`` | requester | 212,827 | 50 | 105,431 | +36.6 | +24.1 | +44.6 | +19.5 | 0 | 0 | pass
+   ``atl_link`` | requester | 33,405 | 24 | 13,883 | +42.4 | +13.7 | +174.1 | +13.3 | 0 | 0 | pass
+   ``atl_regs`` | requester | 12,829 | 0 | 3,348 | +29.4 | +33.5 | +200.1 | +9.5 | 0 | 0 | pass
+   ``atl_ingress`` | bridge | 39,729 | 27 | 25,826 | +26.4 | +23.2 | +89.8 | +13.0 | 0 | 0 | pass
+   ``atl_ort`` | bridge | 67,198 | 12 | 30,347 | +38.1 | +22.8 | +216.0 | +26.1 | 0 | 0 | pass
+   ``atl_timeout`` | bridge | 93,321 | 8 | 26,727 | +23.0 | +42.9 | +290.8 | +7.0 | 0 | 0 | pass
+   ``atl_health`` | bridge | 101,053 | 0 | 25,670 | +154.7 | +80.0 | +282.1 | +10.8 | 0 | 0 | pass
+   ``atl_rsp_match`` | bridge | 6,668 | 0 | 1,280 | +223.4 | +27.0 | +347.4 | +9.0 | 0 | 0 | pass
+   ``atl_rob`` | bridge | 209,601 | 50 | 105,431 | -6.3 | -189.3 | +95.2 | -0.6 | 0 | 0 | miss
+   ``atl_link`` | bridge | 61,904 | 54 | 29,146 | +34.4 | +30.6 | +157.2 | +2.1 | 0 | 0 | pass
+   ``atl_regs`` | bridge | 12,800 | 0 | 3,348 | +28.7 | +36.1 | +200.0 | +9.7 | 0 | 0 | pass
+   ``atl_completer`` | bridge | 146,027 | 10 | 43,481 | +40.6 | +44.4 | +173.7 | +16.3 | 0 | 0 | pass
 
-The splits were set from the crossings of the same ``make synth`` run, and
-where a layout missed on a crossing's share, both units of that crossing
-were laid out again with the new share. The requester build's reorder
-buffer in the table was laid out while ``ret.tag`` had 30% and
-``alloc.append_token`` 80% on the driver's side. Those shares give the
-buffer less time on both ports than the constraint file gives, and its
-neighbours were laid out with the file's shares, so each of the two
-crossings keeps 5% of the period spare. The crossing check takes each
-unit's own port delays, so it covers the mix.
-
-Laid out with the constraint file as it stands (``make
-layout_requester_atl_rob``), the requester build's reorder buffer misses
-at WC by 25.9 ps of setup at a data macro's write data and by 72.2 ps of
-hold from the input ``cpl_lane1.code`` to a completion code register. The
-hold miss comes from the clock tree, which reaches that register about
-500 ps after the clock pin at WC, while the port's virtual clock has one
-latency of 272 ps for both corners (see Port clock latency across corners
-in the known-issues list). A second layout with repair aiming 20 ps past
-in setup and 80 ps past in hold (``HOLD_SLACK_MARGIN_atl_rob=80
-SETUP_SLACK_MARGIN_atl_rob=20`` on the command line) met setup with
-22.0 ps to spare but still missed hold at WC by 31.3 ps, after adding
-68,700 hold buffers. With the configuration and the constraint file as
-they stand, 16 of the 17 units therefore pass.
+The bridge build's reorder buffer misses at WC by 189.3 ps of hold into its
+lane 1 completion code registers (``link_early_code_q``, from the input
+``cpl_lane1.code``), by 6.3 ps of setup at the output ``ret.tag``, and at BC
+by 0.6 ps of hold on the same registers. The clock tree reaches those
+registers about 500 ps after the clock pin at WC, while the input's virtual
+clock starts from the soonest arrival at the fast corner (see Port clock
+latency across corners in the known-issues list), and hold repair left them
+short. A second layout with the clock pin left to the pin placer did worse
+(setup -153.1 ps and hold -212.5 ps at WC). The requester build's reorder
+buffer passes only with the clock pin left to the pin placer, which is why
+its setting differs from the bridge build's (``IO_CONSTRAINTS_atl_rob_requester``
+in ``syn/pnr/config.mk``). With the clock pin at the middle of the top edge it
+missed hold at WC by 55.6 ps on the same registers.
 
 The reduced-size targets (``make synth_reduced_<build>_<unit>``, ``make
 layout_reduced_<build>_<unit>``, ``make equiv_reduced_<build>_<unit>``) stay
-for a unit that cannot be laid out at full size. No unit needs them, and
-they were not run on this RTL.
+for a unit that cannot be laid out at full size. They were not run on this
+RTL.
 
 Routed netlist checks
 ---------------------
