@@ -38,6 +38,21 @@ async def watch_power(env, edges):
             edges.setdefault("start_drain", []).append(env.cycle)
 
 
+async def failed_and_asleep(env):
+    """Fail the drain window's destination while it is idle and wait for the low-power handshake."""
+    dut = env.dut
+    dest = window_dest(DRAIN_WINDOW)
+    await env.force_fail(dest)
+    await env.wait_walk(dest)
+    await env.read_log()
+    await env.write_reg("INT_STATUS", env.reg("INT_ALL"))
+    env.remote.marker_latency[dest] = ANSWER_LATENCY
+    asleep = await env.wait_for(lambda: int(dut.lp_req.value) and int(dut.lp_ack.value), 3000)
+    if not env.expect(asleep, "the block did not enter low power while idle"):
+        env.check_findings()
+    return dest
+
+
 async def drain_in_low_power(env, wake_share):
     """START_DRAIN on a FAILED destination while lp_req and lp_ack are high; the link takes wake_share drain timeouts to wake.
 
@@ -50,16 +65,7 @@ async def drain_in_low_power(env, wake_share):
     await env.write_reg("DRAIN_TIMEOUT", DRAIN_TIMEOUT_TICKS)
     drain_cycles = DRAIN_TIMEOUT_TICKS * env.model.cfg.timebase_div
     wake_delay = int(wake_share * drain_cycles)
-    dest = window_dest(DRAIN_WINDOW)
-    await env.force_fail(dest)
-    await env.wait_walk(dest)
-    await env.read_log()
-    await env.write_reg("INT_STATUS", env.reg("INT_ALL"))
-    env.remote.marker_latency[dest] = ANSWER_LATENCY
-
-    asleep = await env.wait_for(lambda: int(dut.lp_req.value) and int(dut.lp_ack.value), 3000)
-    if not env.expect(asleep, "the block did not enter low power while idle"):
-        env.check_findings()
+    dest = await failed_and_asleep(env)
     free, held = await env.tag_count()
     env.expect((free, held) == (NUM_TAGS, 0), f"TAG_COUNT {free} free, {held} quarantined in low power")
 
@@ -198,15 +204,7 @@ async def drain_at_rise(env, ready_offset):
     await env.bring_up(windows=4)
     await env.write_reg("DRAIN_TIMEOUT", DRAIN_TIMEOUT_TICKS)
     await env.write_reg("IDLE_CYCLES", AT_RISE_IDLE)
-    dest = window_dest(DRAIN_WINDOW)
-    await env.force_fail(dest)
-    await env.wait_walk(dest)
-    await env.read_log()
-    await env.write_reg("INT_STATUS", env.reg("INT_ALL"))
-    env.remote.marker_latency[dest] = ANSWER_LATENCY
-    asleep = await env.wait_for(lambda: int(dut.lp_req.value) and int(dut.lp_ack.value), 3000)
-    if not env.expect(asleep, "the block did not enter low power while idle"):
-        env.check_findings()
+    dest = await failed_and_asleep(env)
 
     # A local read wakes the block, and its R handshake is the last event at the ports
     trace = {"levels": {}, "last_event": None, "actions": {}}
