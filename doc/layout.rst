@@ -237,28 +237,28 @@ RTL.
 Routed netlist checks
 ---------------------
 
-Each routed unit netlist was proved equal to its RTL once its layout had
-passed, with ``EQUIV_THREADS`` of 2 (3 for the reorder buffers) and several
-jobs sharing the machine. The top module is that of ``make synth``, with the
-units as boxes, and the references are those of the same ``make synth``
-run.
+Each routed unit netlist was proved equal to its RTL, the bridge build's
+reorder buffer included, with ``EQUIV_THREADS`` of 2 (3 for the reorder
+buffers) and several jobs sharing the machine. The top module is that of
+``make synth``, with the units as boxes, and the references are those of the
+same ``make synth`` run.
 
 .. csv-table:: Equivalence of the routed units (``make equiv_run_<build>_<unit> NETLIST_<build>=build/pnr/<build>/%/%.v``)
    :header: Unit, Requester build, Bridge build
    :delim: |
 
-   ``atl_ingress`` | equivalent (118 s, 0.2 GB) | equivalent (47 s, 0.3 GB)
-   ``atl_ort`` | equivalent (417 s, 1.2 GB) | equivalent (398 s, 1.3 GB)
-   ``atl_timeout`` | equivalent (170 s, 1.1 GB) | equivalent (386 s, 1.2 GB)
-   ``atl_health`` | equivalent (410 s, 1.3 GB) | equivalent (734 s, 1.3 GB)
-   ``atl_rsp_match`` | equivalent (1 s, 0.1 GB) | equivalent (2 s, 0.1 GB)
-   ``atl_rob`` | equivalent (875 s, 2.4 GB) | equivalent (672 s, 2.4 GB)
-   ``atl_link`` | equivalent (4 s, 0.1 GB) | equivalent (6 s, 0.2 GB)
-   ``atl_regs`` | equivalent (7 s, 0.1 GB) | equivalent (6 s, 0.1 GB)
-   ``atl_completer`` | none | equivalent (240 s, 0.8 GB)
-   top module (units as boxes) | equivalent (1 s, 0.1 GB) | equivalent (1 s, 0.1 GB)
+   ``atl_ingress`` | equivalent (20 s, 0.3 GB) | equivalent (90 s, 0.2 GB)
+   ``atl_ort`` | equivalent (239 s, 1.4 GB) | equivalent (255 s, 1.4 GB)
+   ``atl_timeout`` | equivalent (91 s, 1.1 GB) | equivalent (83 s, 1.1 GB)
+   ``atl_health`` | equivalent (153 s, 1.3 GB) | equivalent (221 s, 1.3 GB)
+   ``atl_rsp_match`` | equivalent (2 s, 0.1 GB) | equivalent (2 s, 0.1 GB)
+   ``atl_rob`` | equivalent (1,071 s, 2.4 GB) | equivalent (633 s, 2.5 GB)
+   ``atl_link`` | equivalent (11 s, 0.1 GB) | equivalent (20 s, 0.2 GB)
+   ``atl_regs`` | equivalent (10 s, 0.1 GB) | equivalent (8 s, 0.1 GB)
+   ``atl_completer`` | none | equivalent (83 s, 0.9 GB)
+   top module (units as boxes) | equivalent (1 s, 0.1 GB) | equivalent (5 s, 0.1 GB)
 
 ``make gls_routed_requester`` and ``make gls_routed_bridge`` pass both
-netlist tests on the builds stitched from these layouts. All control outputs
-are known after reset from X, and the traffic test matches the reference
-model.
+netlist tests on the builds stitched from these layouts, the bridge build's
+with the reorder buffer layout that misses timing. All control outputs are
+known after reset from X, and the traffic test matches the reference model.
