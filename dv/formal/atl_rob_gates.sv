@@ -45,7 +45,8 @@ module atl_rob_gates #(
     input logic                                          cand_done_free,
     input logic                                          cand_prio_free,
     input logic                                          engine_ready_free,
-    input logic                                          park_done_free
+    input logic                                          park_done_free,
+    input logic                                          stop_ready_free
 );
 
   // Clock on alternate solver steps, inputs from flops
@@ -131,6 +132,7 @@ module atl_rob_gates #(
   logic                         cand_prio;
   logic                         engine_ready;
   logic                         park_done;
+  logic                         stop_ready;
 
   always_ff @(posedge clk) begin
     list_append_valid <= list_append_valid_free;
@@ -143,6 +145,7 @@ module atl_rob_gates #(
     cand_prio         <= cand_prio_free;
     engine_ready      <= engine_ready_free;
     park_done         <= park_done_free;
+    stop_ready        <= stop_ready_free;
   end
 
   logic               take;
@@ -166,6 +169,7 @@ module atl_rob_gates #(
       .append_id   (list_append_id),
       .append_head (),
       .ready_set   (ready_set),
+      .stop_ready  (stop & stop_ready),
       .prio_valid  (prio_valid),
       .prio_id     (prio_id),
       .cand_valid  (),
@@ -181,7 +185,6 @@ module atl_rob_gates #(
       .park_done   (park_done),
       .stop        (stop),
       .stop_token  (stop_token),
-      .stop_id     (stop_id),
       .ready_push  (),
       .list_busy   ()
   );
@@ -227,6 +230,7 @@ module atl_rob_gates #(
   assign live_clk     = u_list.u_live_cg.clk_gated;
   assign ready_clk    = u_list.u_ready_cg.clk_gated;
   assign cand_tail    = u_list.cand_tail;
+  assign stop_id      = u_list.stop_id;
   assign ready_change = u_list.ready_change;
   assign prio_change  = u_list.prio_change;
 

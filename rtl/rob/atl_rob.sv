@@ -144,7 +144,6 @@ module atl_rob #(
   logic [1:0] park_local;
   logic [1:0] stop;
   logic [1:0][TOKEN_W-1:0] stop_token;
-  logic [1:0][ID_W-1:0] stop_id;
   logic [1:0] stop_done;
   logic [1:0] stop_hit;
   logic [1:0] stop_ready;
@@ -360,9 +359,6 @@ module atl_rob #(
         end
       end
       stop_ready[ch] = stop[ch] & (stop_done[ch] | stop_hit[ch]);
-      if (stop_ready[ch]) begin
-        ready_set[ch][stop_id[ch]] = 1'b1;
-      end
     end
   end
 
@@ -609,6 +605,7 @@ module atl_rob #(
         .append_id   (app_id_q),
         .append_head (append_head[ch]),
         .ready_set   (ready_set[ch]),
+        .stop_ready  (stop_ready[ch]),
         .prio_valid  (prio_valid[ch]),
         .prio_id     (cpl_id),
         .cand_valid  (cand_valid[ch]),
@@ -624,7 +621,6 @@ module atl_rob #(
         .park_done   (park_done[ch]),
         .stop        (stop[ch]),
         .stop_token  (stop_token[ch]),
-        .stop_id     (stop_id[ch]),
         .ready_push  (ready_push[ch]),
         .list_busy   (list_busy[ch])
     );

@@ -31,6 +31,7 @@ module atl_rob_list #(
     output logic               append_head,
 
     input logic [NUM_IDS-1:0] ready_set,
+    input logic               stop_ready,
 
     input logic [NUM_SRC-1:0]           prio_valid,
     input logic [NUM_SRC-1:0][ID_W-1:0] prio_id,
@@ -50,7 +51,6 @@ module atl_rob_list #(
 
     output logic               stop,
     output logic [TOKEN_W-1:0] stop_token,
-    output logic [   ID_W-1:0] stop_id,
 
     output logic ready_push,
     output logic list_busy
@@ -63,7 +63,7 @@ module atl_rob_list #(
   logic [TOKEN_W-1:0] tail_q[NUM_IDS];
   logic [CNT_W-1:0] prio_cnt_q[NUM_IDS];
   logic [NUM_IDS-1:0] prio_nz_q;
-  logic [NUM_IDS-1:0] prio_nz_d;
+  logic [NUM_IDS-1:0] prio_hit;
 
   // Walk and next-pointer RAM
   logic cand_tail;
@@ -77,6 +77,7 @@ module atl_rob_list #(
   logic load_park;
   logic cand_free;
   logic [ID_W-1:0] park_id;
+  logic [ID_W-1:0] stop_id;
   logic park_ready;
   logic park_next;
   logic park_stop;
@@ -93,7 +94,12 @@ module atl_rob_list #(
 
   // Arbiter and ready queue
   logic [NUM_IDS-1:0] ready_d;
+  logic [NUM_IDS-1:0] ready_early;
+  logic [NUM_IDS-1:0] prio_early;
+  logic [NUM_IDS-1:0] stop_ids;
+  logic [NUM_IDS-1:0] cand_ids;
   logic [NUM_IDS-1:0] pick_clear;
+  logic cand_clear;
   logic [NUM_GROUPS-1:0] ready_any_q;
   logic [NUM_GROUPS-1:0] prio_any_q;
   logic [NUM_GROUPS-1:0] ready_any_d;
@@ -335,18 +341,45 @@ module atl_rob_list #(
   assign pick = (|group_vec) && (32'(queue_count) + 32'(pick_valid_q) < READY_DEPTH);
 
   // Next ready set and group flags
-  assign pick_clear = NUM_IDS'(pick) << pick_id;
-  assign ready_d = (ready_q & ~pick_clear) | ready_set;
+  //
+  // The walk's stop and take come late in the cycle, from the done flags of the
+  // candidate and the parked token. A stop sets the ready bit of stop_id, and the
+  // take of the last aborted token of the candidate's ID clears that ID's priority
+  // flag. Every group flag is built from terms over the early bits of its IDs,
+  // and the two late signals only pick among them at the end.
+  assign pick_clear  = NUM_IDS'(pick) << pick_id;
+  assign ready_early = (ready_q & ~pick_clear) | ready_set;
+  assign stop_ids    = NUM_IDS'(1) << stop_id;
+  assign cand_ids    = NUM_IDS'(1) << cand_id;
+  assign ready_d     = ready_early | (stop_ready ? stop_ids : '0);
+  assign prio_early  = prio_nz_q | prio_hit;
   assign prio_change = (|prio_valid) | (take & cand_prio);
+  assign cand_clear  = take & cand_prio & (prio_cnt_q[cand_id] == CNT_W'(1));
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      ready_any_d[g] = |ready_d[g*GROUP+:GROUP];
-      prio_any_d[g]  = |(ready_d[g*GROUP+:GROUP] & prio_nz_d[g*GROUP+:GROUP]);
+      logic [GROUP-1:0] ready_g;
+      logic [GROUP-1:0] stop_g;
+      logic [GROUP-1:0] cand_g;
+      logic [GROUP-1:0] prio_g;
+      logic [GROUP-1:0] hit_g;
+      logic [GROUP-1:0] held_g;
+      ready_g = ready_early[g*GROUP+:GROUP];
+      stop_g  = stop_ids[g*GROUP+:GROUP];
+      cand_g  = cand_ids[g*GROUP+:GROUP];
+      prio_g  = prio_early[g*GROUP+:GROUP];
+      hit_g   = prio_hit[g*GROUP+:GROUP];
+      held_g  = prio_nz_q[g*GROUP+:GROUP];
+
+      ready_any_d[g] = (|ready_g) | (stop_ready & (|stop_g));
+      prio_any_d[g] = (|(ready_g & prio_g & ~cand_g)) | (|(ready_g & cand_g & hit_g)) |
+          ((|(ready_g & cand_g & held_g)) & !cand_clear) |
+          (stop_ready & ((|(stop_g & prio_g & ~cand_g)) | (|(stop_g & cand_g & hit_g)) |
+                         ((|(stop_g & cand_g & held_g)) & !cand_clear)));
     end
   end
 
-  assign ready_change = pick | (|ready_set);
+  assign ready_change = pick | (|ready_set) | stop_ready;
   assign ready_en = ready_change | prio_change | !rst_n;
 
   atl_clock_gate u_ready_cg (
@@ -432,6 +465,7 @@ module atl_rob_list #(
     logic [LAST-FIRST-1:0] cnt_en;
     logic [CNT_W-1:0] cnt_d[LAST-FIRST];
     logic [LAST-FIRST-1:0] nz_d;
+    logic [LAST-FIRST-1:0] hit;
     logic bank_en;
     logic bank_clk;
 
@@ -451,6 +485,7 @@ module atl_rob_list #(
           inc_any = inc_any | (prio_valid[s] && prio_id[s] == ID_W'(FIRST + i));
         end
         dec = take && cand_prio && cand_id == ID_W'(FIRST + i);
+        hit[i] = inc_any;
         cnt_en[i] = inc_any || dec;
         cnt_d[i] = prio_cnt_q[FIRST+i] + inc - CNT_W'(dec);
         nz_d[i] = inc_any || (prio_nz_q[FIRST+i] && !(dec && prio_cnt_q[FIRST+i] == CNT_W'(1)));
@@ -509,7 +544,7 @@ module atl_rob_list #(
       assign tail_q[FIRST+i] = tail_bank[i];
       assign prio_cnt_q[FIRST+i] = cnt_bank[i];
       assign prio_nz_q[FIRST+i] = nz_bank[i];
-      assign prio_nz_d[FIRST+i] = nz_d[i];
+      assign prio_hit[FIRST+i] = hit[i];
     end
   end
 
