@@ -1,8 +1,12 @@
 """Unit tests of atl_rob against the model in rob_model.py."""
 
+from collections import Counter
+
 import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly
 
 from rob_env import (
+    MIN_DATA_DELAY,
     NUM_LOCAL,
     NUM_SLOTS,
     NUM_TAGS,
@@ -17,6 +21,8 @@ from rob_env import (
 from rob_model import (
     ERR_DECODE,
     ERR_DEST_ABORT_READ,
+    ERR_DEST_ABORT_WRITE_UNKNOWN,
+    ERR_DEST_FAILED,
     ERR_NONE,
     ERR_NOT_SENT,
     ERR_READ_TIMEOUT,
@@ -791,3 +797,793 @@ async def test_p5_done_behind_head_read(dut):
 async def test_p5_done_behind_head_write(dut):
     """A write already done behind the head is returned once, with and without aborts."""
     await case_p5(dut, True)
+
+
+# Late changes of an ID's state by the walk: a stop next to a completion in the same
+# group of 16 IDs, the last aborted token of an ID, an abort at the take of the one
+# before it, and both channels on shared IDs. A probe reads the ports of both lists
+# in every cycle, and each test counts from it that its coincidence happened.
+GROUP_SIZE = 16
+PRIO_SOURCES = (SRC_LANE0, SRC_LANE1, SRC_TX_ABORT)
+
+
+def group_of(axi_id):
+    return axi_id // GROUP_SIZE
+
+
+def bits_of(value):
+    found = []
+    while value:
+        low = value & -value
+        found.append(low.bit_length() - 1)
+        value ^= low
+    return found
+
+
+def prio_source(write):
+    return SRC_LANE1 if write else SRC_LANE0
+
+
+def prio_code(write, index=0):
+    if write:
+        return (ERR_WRITE_UNKNOWN, ERR_DEST_ABORT_WRITE_UNKNOWN)[index % 2]
+    return (ERR_READ_TIMEOUT, ERR_DEST_ABORT_READ)[index % 2]
+
+
+class ListSample:
+    __slots__ = ("take", "taken", "popped", "taken_prio", "push", "stop", "stopped",
+                 "stop_ready", "parked", "ready_ids", "prio_ids")
+
+
+class ListPorts:
+    """The ports of both lists in every cycle, read once the cycle's inputs have settled.
+
+    These are the values that the next rising edge loads. Tokens are resolved to the
+    env's requests at once, because a token number is reused by later requests.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.lists = [env.dut.u_dut.g_list[channel].u_list for channel in (0, 1)]
+        self.samples = ({}, {})
+        self.taken = {}
+        cocotb.start_soon(self._run())
+
+    async def _run(self):
+        clk = self.env.dut.clk
+        while True:
+            await FallingEdge(clk)
+            await ReadOnly()
+            for channel in (0, 1):
+                sample = self._sample(self.lists[channel])
+                if sample is None:
+                    continue
+                self.samples[channel][self.env.cycle] = sample
+                if sample.take:
+                    self.taken[sample.taken] = self.env.cycle
+
+    def _sample(self, lst):
+        take = value_of(lst.take)
+        push = value_of(lst.ready_push)
+        stop = value_of(lst.stop)
+        ready = value_of(lst.ready_set)
+        prio_valid = value_of(lst.prio_valid)
+        if not (take or push or stop or ready or prio_valid):
+            return None
+        live = self.env.live
+        sample = ListSample()
+        sample.take = bool(take)
+        sample.taken = live.get(value_of(lst.cand_token)) if take else None
+        sample.popped = bool(value_of(lst.cand_popped))
+        sample.taken_prio = bool(value_of(lst.cand_prio))
+        sample.push = bool(push)
+        sample.stop = bool(stop)
+        sample.stopped = live.get(value_of(lst.stop_token)) if stop else None
+        sample.stop_ready = bool(value_of(lst.stop_ready))
+        sample.parked = live.get(value_of(lst.park_token)) if value_of(lst.park_valid) else None
+        sample.ready_ids = bits_of(ready)
+        # The ID of an idle source may be unknown, so each field is read alone
+        prio_id = str(lst.prio_id.value)[::-1]
+        sample.prio_ids = [int(prio_id[8 * src:8 * src + 8][::-1], 2)
+                           for src in bits_of(prio_valid)]
+        return sample
+
+    def window(self, channel, first, last):
+        samples = self.samples[channel]
+        return [(cycle, samples[cycle]) for cycle in range(first, last + 1) if cycle in samples]
+
+    def clear(self):
+        for samples in self.samples:
+            samples.clear()
+        self.taken.clear()
+
+
+class ReturnWatch:
+    """A response whose turn has come on its ID must leave within a bound.
+
+    Only cycles with the channel's ready high count, so a stalled channel does not
+    run the bound down.
+    """
+
+    def __init__(self, env, bound):
+        self.env = env
+        self.bound = bound
+        self.waiting = {}
+        self.longest = 0
+        env.monitors.append(self.sample)
+
+    def sample(self):
+        dut = self.env.dut
+        ready = (value_of(dut.rready), value_of(dut.bready))
+        waiting = {}
+        for key, queue in self.env.model.lists.items():
+            if not queue or queue[0].code is None:
+                continue
+            head = queue[0]
+            token, waited = self.waiting.get(key, (None, 0))
+            if token is not head:
+                waited = 0
+            waited += ready[int(key[0])]
+            if waited == self.bound + 1:
+                self.env.errors.append(f"cycle {self.env.cycle}: token {head.token} on "
+                                       f"{'write' if key[0] else 'read'} ID {key[1]} waited "
+                                       f"{self.bound} ready cycles for its turn")
+            self.longest = max(self.longest, waited)
+            waiting[key] = (head, waited)
+        self.waiting = waiting
+
+
+class PickOrder:
+    """How one channel's ready queue was filled in a round, from the list's ports.
+
+    A round starts and ends with the queue empty, so the n-th push is the n-th token
+    popped. A token joins the pick when its ID shows in the ready set while it is the
+    oldest untaken token of the ID, or when the walk stops on it with stop_ready. An
+    ID is priority while an aborted token at or behind the token has been seen on
+    prio_valid and not yet taken. A normal token pushed while a priority token of
+    another ID waits at the pick breaks the rule that aborts are served first.
+    """
+
+    # A push follows the inputs that decide it by at most this many cycles
+    LEAD = 3
+
+    def __init__(self, ports, channel, requests, first, last):
+        self.channel = channel
+        samples = ports.window(channel, first, last)
+        mine = sorted((req for req in requests if int(req.write) == channel),
+                      key=lambda req: req.append_cycle)
+
+        # Takes, and the token of every push
+        self.takes = {}
+        pushes = []
+        pops = []
+        for cycle, sample in samples:
+            if sample.push:
+                pushes.append(cycle)
+            if sample.take:
+                req = sample.taken
+                check(req is not None, f"cycle {cycle}: a token not in flight was taken")
+                check(req not in self.takes, f"cycle {cycle}: token {req.token} taken twice")
+                self.takes[req] = cycle
+                if sample.popped:
+                    pops.append(req)
+        for req in mine:
+            check(req in self.takes, f"token {req.token} on ID {req.axi_id} was never taken")
+        check(len(pushes) == len(pops),
+              f"{len(pushes)} pushes and {len(pops)} pops of the ready queue in one round")
+        self.push = dict(zip(pops, pushes))
+
+        # Aborts as the list saw them
+        self.lists = {}
+        for req in mine:
+            self.lists.setdefault(req.axi_id, []).append(req)
+        self.seen = {}
+        for cycle, sample in samples:
+            for axi_id in sample.prio_ids:
+                for req in self.lists.get(axi_id, []):
+                    if (req.source in PRIO_SOURCES and req not in self.seen
+                            and req.complete_cycle <= cycle):
+                        self.seen[req] = cycle
+        for req in mine:
+            if req.source in PRIO_SOURCES:
+                check(req in self.seen, f"aborted token {req.token} never reached the list")
+
+        # Joins, which must come before the push
+        self.join = {}
+        for cycle, sample in samples:
+            for axi_id in sample.ready_ids:
+                head = self.head(axi_id, cycle)
+                if head is not None:
+                    self.join.setdefault(head, cycle)
+            if sample.stop and sample.stop_ready and sample.stopped is not None:
+                self.join.setdefault(sample.stopped, cycle)
+        for req, push in self.push.items():
+            join = self.join.get(req)
+            check(join is not None and join <= push < self.takes[req],
+                  f"token {req.token} pushed at {push} and taken at {self.takes[req]} "
+                  f"but joined the pick at {join}")
+
+        # Every pick that had to choose between a normal and a priority token
+        self.contested = Counter()
+        self.broken = []
+        popped = list(self.push)
+        for normal in popped:
+            for other in popped:
+                if other.axi_id == normal.axi_id:
+                    continue
+                first_push = min(self.push[normal], self.push[other])
+                decide = first_push - self.LEAD
+                if (self.join[normal] > decide or self.join[other] > decide
+                        or not self.priority_throughout(other, decide, first_push)
+                        or self.priority_within(normal, decide, first_push)):
+                    continue
+                self.contested[(normal, other)] += 1
+                if self.push[normal] < self.push[other]:
+                    self.broken.append((normal, other))
+
+    def head(self, axi_id, cycle):
+        for req in self.lists.get(axi_id, []):
+            if self.takes[req] >= cycle:
+                return req
+        return None
+
+    def _aborts_from(self, req):
+        queue = self.lists[req.axi_id]
+        return [later for later in queue[queue.index(req):] if later.source in PRIO_SOURCES]
+
+    def priority_within(self, req, first, last):
+        return any(self.seen[abort] <= last and self.takes[abort] >= first
+                   for abort in self._aborts_from(req))
+
+    def priority_throughout(self, req, first, last):
+        return any(self.seen[abort] <= first and self.takes[abort] >= last
+                   for abort in self._aborts_from(req))
+
+    def check_priority(self):
+        for normal, other in self.broken:
+            raise ModelError(
+                f"{'B' if self.channel else 'R'} pick: normal token {normal.token} on ID "
+                f"{normal.axi_id} pushed at {self.push[normal]} while token {other.token} on "
+                f"ID {other.axi_id}, priority and at the pick since {self.join[other]}, "
+                f"waited until {self.push[other]}")
+
+
+class Round:
+    """Requests appended back to back, each completed at a cycle counted from the first append."""
+
+    def __init__(self, env):
+        self.env = env
+        self.requests = []
+        self.first = None
+        self.last = None
+
+    def add(self, axi_id, write, beats, local, source, code, at, axi_len=None):
+        index = len(self.requests)
+        req = Request(axi_id, write, beats, local, source, code, None, axi_len)
+        if at is not None:
+            floor = {SRC_MATCH: MIN_DATA_DELAY, SRC_LOCAL: 0}.get(source, 1)
+            req.delay = max(floor, at - index)
+        self.requests.append(req)
+        return req
+
+    def submit(self):
+        self.first = self.env.cycle + 1
+        for req in self.requests:
+            self.env.submit(req)
+
+    async def finish(self, limit):
+        await self.env.drain(limit)
+        self.last = self.env.cycle
+
+    def check_picks(self, ports):
+        orders = [PickOrder(ports, channel, self.requests, self.first, self.last)
+                  for channel in (0, 1)]
+        for order in orders:
+            order.check_priority()
+        return orders
+
+
+BACKLOG_IDS = [0x02, 0x17, 0x3A, 0x40, 0x4E, 0x5C, 0x71, 0x88, 0x9D, 0xB3, 0xC4, 0xE9]
+ABORT_IDS = [0x45, 0x4C, 0x12, 0xA7]
+LATE_ABORT_IDS = [0x4A, 0x6E, 0x13, 0xB8, 0x47, 0x29]
+
+
+def add_backlog(rnd, write, depth):
+    """Normal responses on twelve IDs, done at once. Reads are 16-beat local reads."""
+    backlog = []
+    for axi_id in BACKLOG_IDS:
+        for _ in range(depth):
+            if write:
+                backlog.append(rnd.add(axi_id, True, 1, True, SRC_LOCAL, ERR_DECODE, 0))
+                backlog.append(rnd.add(axi_id, True, 1, False, SRC_MATCH, ERR_NONE, 3))
+            else:
+                backlog.append(rnd.add(axi_id, False, 16, True, SRC_LOCAL, ERR_UNSUPPORTED, 0,
+                                       axi_len=15))
+    return backlog
+
+
+def backlog_bound(depth):
+    """Twice the beats of a read backlog, as cycles that a turn may take."""
+    return 2 * len(BACKLOG_IDS) * depth * 16
+
+
+def stall(env):
+    env.ready_fn = lambda now: (False, False)
+
+
+def open_slow_b(env, write):
+    # B leaves one per cycle, so on writes it is slowed to keep the ready queue full
+    env.ready_fn = lambda now: (True, not write or now % 4 == 0)
+
+
+async def settle(env):
+    await step_until(env, lambda: backlog_in(env) and not any(env.pending), 2000, "setup")
+    await env.run(10)
+
+
+# Stop next to a completion in the group
+WALKER = 0x23
+
+
+async def walk_stop_round(env, ports, write, stop_at, other_id, other_at, other_prio, stream_at):
+    """A walk down WALKER that stops on a token that is not done.
+
+    Six done tokens lead, then the stop token, then one done token behind it. Another
+    ID of the group completes its only token at other_at. With stream_at set, twelve
+    more IDs of the group complete a local token each, one per cycle from there on,
+    so the ready queue holds a token when the walk reaches the stop token and the
+    stop comes from the park register.
+    """
+    rnd = Round(env)
+    for i in range(6):
+        rnd.add(WALKER, write, 1, False, SRC_MATCH, ERR_NONE, i + 3)
+    stop_req = rnd.add(WALKER, write, 1, False, SRC_MATCH,
+                       ERR_REMOTE_SLVERR if write else ERR_NONE, stop_at)
+    rnd.add(WALKER, write, 1, False, SRC_MATCH, ERR_NONE, 9)
+    other = None
+    if other_at is not None:
+        if other_prio:
+            other = rnd.add(other_id, write, 1, False, prio_source(write), prio_code(write),
+                            other_at)
+        else:
+            other = rnd.add(other_id, write, 1, True, SRC_LOCAL, ERR_UNSUPPORTED, other_at)
+    if stream_at is not None:
+        stream_ids = [axi_id for axi_id in range(0x20, 0x30) if axi_id not in (WALKER, other_id)]
+        for i, axi_id in enumerate(stream_ids[:12]):
+            rnd.add(axi_id, write, 1, True, SRC_LOCAL, ERR_DECODE, stream_at + i)
+    ports.clear()
+    rnd.submit()
+    await rnd.finish(400)
+    rnd.check_picks(ports)
+
+    stops = []
+    for cycle, sample in ports.window(int(write), rnd.first, rnd.last):
+        if not sample.stop or sample.stopped is not stop_req:
+            continue
+        kind = "park" if sample.parked is stop_req else "walk"
+        ready = [axi_id for axi_id in sample.ready_ids
+                 if group_of(axi_id) == group_of(WALKER) and axi_id != WALKER]
+        prio = [axi_id for axi_id in sample.prio_ids
+                if group_of(axi_id) == group_of(WALKER) and axi_id != WALKER]
+        own = other is not None and other_id in ready + prio
+        stops.append((cycle - rnd.first, kind, bool(ready), bool(prio), sample.stop_ready,
+                      other.complete_cycle - cycle if own else None))
+    return stops
+
+
+async def walk_stop_case(dut, write, seed):
+    env = RobEnv(dut, seed=seed)
+    await env.start()
+    env.match_in_order = True
+    env.match_with_last = True
+    ports = ListPorts(env)
+    watch = ReturnWatch(env, 64)
+    members = [0x20 + i for i in range(GROUP_SIZE) if 0x20 + i != WALKER]
+    hits = Counter()
+    gaps = Counter()
+    rounds = 0
+
+    # Stop cycle without other traffic, then with the stream started ahead of it
+    plain = await walk_stop_round(env, ports, write, 60, None, None, False, None)
+    check(len(plain) == 1 and plain[0][1] == "walk", f"no plain walk stop: {plain}")
+    natural = plain[0][0]
+    for stream_at in (None, natural - 7, natural - 6):
+        base = await walk_stop_round(env, ports, write, 60, None, None, False, stream_at)
+        check(len(base) == 1, f"stream at {stream_at}: {len(base)} stops on the stop token")
+        stop = base[0][0]
+
+        # Stop token done late or around the stop, other ID swept around it
+        for stop_shift in (None, -3, -2, -1, 0):
+            stop_at = 60 if stop_shift is None else stop + stop_shift
+            others = [(None, False)] if stream_at is not None else []
+            for other_shift in range(-4, 1):
+                others.append((stop + other_shift, True))
+                if stream_at is None:
+                    others.append((stop + other_shift, False))
+            for other_at, other_prio in others:
+                other_id = members[rounds % len(members)]
+                rounds += 1
+                stops = await walk_stop_round(env, ports, write, stop_at, other_id, other_at,
+                                              other_prio, stream_at)
+                for _, kind, ready, prio, stop_ready, gap in stops:
+                    if ready:
+                        hits[(kind, "priority" if prio else "normal",
+                              "done" if stop_ready else "not done")] += 1
+                    if gap is not None:
+                        gaps[gap] += 1
+
+    dut._log.info("%d rounds, stops in the cycle that another ID of the group is set: %s",
+                  rounds, dict(sorted(hits.items())))
+    dut._log.info("that ID's completion cycle at the ports minus the stop cycle: %s",
+                  dict(sorted(gaps.items())))
+    dut._log.info("longest wait for a turn: %d cycles", watch.longest)
+    for kind in ("walk", "park"):
+        for prio in ("normal", "priority"):
+            for done in ("not done", "done"):
+                check(hits[(kind, prio, done)] > 0,
+                      f"no {kind} stop with the stop token {done} in the cycle that a {prio} "
+                      f"completion set another ID of its group")
+
+
+@cocotb.test()
+async def test_walk_stop_group_completion_read(dut):
+    """The R walk stops on an ID in the cycle that another ID of its group becomes ready."""
+    await walk_stop_case(dut, False, 81)
+
+
+@cocotb.test()
+async def test_walk_stop_group_completion_write(dut):
+    """The B walk stops on an ID in the cycle that another ID of its group becomes ready."""
+    await walk_stop_case(dut, True, 82)
+
+
+# Last aborted token of an ID
+async def last_abort_round(env, ports, write, shape, ahead):
+    """ID 0x41 holds aborted tokens among normal ones and four other IDs hold one each.
+
+    Twelve IDs of normal responses are done before any of them, and the channel is
+    stalled until every completion is in. When it opens, two more IDs abort, and four
+    more as soon as the token ahead of the last abort of 0x41 has been taken. Later
+    four more normal tokens of 0x41 complete one by one, each together with an abort
+    on an ID of its own.
+    """
+    channel = int(write)
+    walker = 0x41
+    beats = 1 if write else 4
+    rnd = Round(env)
+    add_backlog(rnd, write, 3)
+    at = len(rnd.requests) + 8
+    kinds = ("nPnPnn", "nPnn", "Pnnn", "PPnn")[shape]
+    walker_reqs = []
+    for kind in kinds:
+        if kind == "P":
+            walker_reqs.append(rnd.add(walker, write, beats, False, prio_source(write),
+                                       prio_code(write, at), at))
+        else:
+            walker_reqs.append(rnd.add(walker, write, 1, False, SRC_MATCH, ERR_NONE, at))
+        at += 1
+    last_abort = kinds.rindex("P")
+    behind = walker_reqs[last_abort + 1:]
+    prio_reqs = []
+    for n, axi_id in enumerate(ABORT_IDS):
+        for _ in range(ahead + n % 2):
+            prio_reqs.append(rnd.add(axi_id, write, 1, False, SRC_MATCH, ERR_NONE, at))
+            at += 1
+        prio_reqs.append(rnd.add(axi_id, write, beats, False, prio_source(write),
+                                 prio_code(write, n), at))
+        rnd.add(axi_id, write, 1, False, SRC_MATCH, ERR_NONE, at)
+        at += 1
+    late = []
+    for n, axi_id in enumerate(LATE_ABORT_IDS):
+        if n % 2:
+            late.append(rnd.add(axi_id, write, beats, False, SRC_TX_ABORT, ERR_NOT_SENT, None))
+        else:
+            late.append(rnd.add(axi_id, write, beats, False, prio_source(write),
+                                prio_code(write, n), None))
+    prio_reqs += late
+    later = []
+    for i in range(4):
+        later.append((rnd.add(walker, write, 1, False, SRC_MATCH,
+                              ERR_REMOTE_SLVERR if i % 2 else ERR_NONE, None),
+                      rnd.add(0xD0 + i, write, beats, False, prio_source(write),
+                              prio_code(write, i), None)))
+
+    # Setup behind the stall, then the aborts that come later
+    ports.clear()
+    stall(env)
+    rnd.submit()
+    await settle(env)
+    open_slow_b(env, write)
+    for req in late[:2]:
+        env.release(req)
+    await env.step()
+    if last_abort:
+        ahead_of_last = walker_reqs[last_abort - 1]
+        await step_until(env, lambda: ahead_of_last in ports.taken, 2000,
+                         "the token ahead of the last abort taken")
+    for req in late[2:]:
+        env.release(req)
+
+    # A later token completes once it is the oldest of 0x41, so it joins the pick
+    for req, abort in later:
+        await step_until(env, lambda: env.model.lists[(write, walker)][0].token == req.token,
+                         2000, "the later token at the head")
+        await env.run(4)
+        env.release(req)
+        env.release(abort)
+    await rnd.finish(3000)
+    env.ready_fn = None
+
+    order = rnd.check_picks(ports)[channel]
+    taken = order.takes[walker_reqs[last_abort]]
+    waiting_prio = [req for req in prio_reqs if order.takes[req] > taken]
+    waiting_behind = [req for req in behind
+                      if order.takes[req] > taken and req.complete_cycle < taken]
+    later_normal = [req for req, _ in later]
+    counts = Counter()
+    for (normal, _), count in order.contested.items():
+        if normal in behind:
+            counts["behind"] += count
+        elif normal in later_normal:
+            counts["later"] += count
+    join = order.join.get(behind[0])
+    if join is not None and join <= taken + 2:
+        counts["prompt"] += 1
+    return bool(waiting_prio and waiting_behind), counts
+
+
+async def last_abort_case(dut, write, seed):
+    env = RobEnv(dut, seed=seed)
+    await env.start()
+    env.match_in_order = True
+    env.match_with_last = True
+    ports = ListPorts(env)
+    watch = ReturnWatch(env, backlog_bound(3))
+    hits = Counter()
+    counts = Counter()
+    for shape in range(4):
+        for ahead in range(4):
+            hit, round_counts = await last_abort_round(env, ports, write, shape, ahead)
+            hits[shape] += hit
+            counts.update(round_counts)
+    dut._log.info("rounds by shape with the last abort taken while tokens behind it were "
+                  "done and other IDs held aborts: %s", dict(hits))
+    dut._log.info("picks of 0x41 against a waiting priority ID after its last abort, and "
+                  "rounds with the next token at the pick right after it: %s", dict(counts))
+    dut._log.info("longest wait for a turn: %d cycles", watch.longest)
+    for shape in range(4):
+        check(hits[shape] == 4, f"shape {shape}: the last abort met the case in "
+              f"{hits[shape]} of 4 rounds")
+    check(counts["behind"] > 0 and counts["later"] > 0,
+          f"0x41 met too few priority IDs at the pick: {dict(counts)}")
+    check(counts["prompt"] > 0, "no token joined the pick right after the last abort")
+
+
+@cocotb.test()
+async def test_last_abort_taken_read(dut):
+    """The last aborted read of an ID is taken with reads done behind it and aborts elsewhere."""
+    await last_abort_case(dut, False, 83)
+
+
+@cocotb.test()
+async def test_last_abort_taken_write(dut):
+    """The last aborted write of an ID is taken with writes done behind it and aborts elsewhere."""
+    await last_abort_case(dut, True, 84)
+
+
+# Abort in the cycle that the one before it is taken
+async def abort_at_take_round(env, ports, write, between, source, release_at):
+    """ID 0x63 holds an abort, `between` normal tokens, a second abort and two normal
+    tokens, behind a stalled channel and a backlog on twelve IDs.
+
+    The second abort completes release_at cycles after the channel opens, or a few
+    cycles after the first one has been taken when release_at is None. Four more IDs
+    abort once the second one has been taken, so the tokens behind it meet them at
+    the pick.
+    """
+    channel = int(write)
+    walker = 0x63
+    beats = 1 if write else 3
+    rnd = Round(env)
+    add_backlog(rnd, write, 2)
+    at = len(rnd.requests) + 8
+    first = rnd.add(walker, write, beats, False, prio_source(write), prio_code(write), at)
+    for i in range(between):
+        rnd.add(walker, write, 1, False, SRC_MATCH, ERR_NONE, at + 1 + i)
+    code = ERR_NOT_SENT if source == SRC_TX_ABORT else prio_code(write, 1)
+    second = rnd.add(walker, write, beats, False, source, code, None)
+    behind = [rnd.add(walker, write, 1, False, SRC_MATCH, ERR_NONE, at + 8 + i)
+              for i in range(2)]
+    late = [rnd.add(axi_id, write, beats, False, prio_source(write), prio_code(write, n), None)
+            for n, axi_id in enumerate(LATE_ABORT_IDS[:4])]
+
+    ports.clear()
+    stall(env)
+    rnd.submit()
+    await settle(env)
+    opened = env.cycle + 1
+    open_slow_b(env, write)
+    if release_at is None:
+        await step_until(env, lambda: first in ports.taken, 2000, "the first abort taken")
+        await env.run(4)
+    else:
+        await env.run(release_at)
+    env.release(second)
+    await step_until(env, lambda: second in ports.taken, 2000, "the second abort taken")
+    for req in late:
+        env.release(req)
+        await env.step()
+    await rnd.finish(3000)
+    env.ready_fn = None
+
+    order = rnd.check_picks(ports)[channel]
+    taken = order.takes[first]
+    counts = Counter()
+    for (normal, other), count in order.contested.items():
+        if other.axi_id == walker:
+            counts["ahead"] += count
+        elif normal in behind:
+            counts["behind"] += count
+    prio_take = ports.samples[channel][taken].taken_prio
+    return taken - opened, order.seen[second] - taken, prio_take, counts
+
+
+async def abort_at_take_case(dut, write, seed):
+    env = RobEnv(dut, seed=seed)
+    await env.start()
+    env.match_in_order = True
+    env.match_with_last = True
+    ports = ListPorts(env)
+    watch = ReturnWatch(env, backlog_bound(2))
+    gaps = Counter()
+    exact = Counter()
+    counts = Counter()
+    sources = (SRC_TX_ABORT, prio_source(write))
+    for between in (0, 1, 2):
+        for source in sources:
+            # Where the first abort is taken, then the second swept around it. The
+            # list sees a completion two cycles after the ports.
+            taken, _, _, round_counts = await abort_at_take_round(env, ports, write, between,
+                                                                  source, None)
+            counts.update(round_counts)
+            for shift in range(-2, 3):
+                release_at = max(0, taken - 3 + shift)
+                _, gap, prio_take, round_counts = await abort_at_take_round(
+                    env, ports, write, between, source, release_at)
+                gaps[gap] += 1
+                if gap == 0 and prio_take:
+                    exact[(between, source)] += 1
+                counts.update(round_counts)
+    dut._log.info("second abort seen on prio_valid, cycles after the take of the first: %s",
+                  dict(sorted(gaps.items())))
+    dut._log.info("rounds with the two in one cycle, by tokens between and source: %s",
+                  dict(exact))
+    dut._log.info("normal picks against 0x63 while it held an abort, and its tokens behind "
+                  "the second abort against other aborts: %s", dict(counts))
+    dut._log.info("longest wait for a turn: %d cycles", watch.longest)
+    for between in (0, 1, 2):
+        for source in sources:
+            check(exact[(between, source)] > 0,
+                  f"{between} tokens between, source {source}: the second abort never reached "
+                  f"the list in the cycle that the first was taken")
+    check(counts["ahead"] > 0 and counts["behind"] > 0,
+          f"too few picks against the aborts: {dict(counts)}")
+
+
+@cocotb.test()
+async def test_abort_at_take_read(dut):
+    """An aborted read completes in the cycle that the aborted read ahead of it is taken."""
+    await abort_at_take_case(dut, False, 85)
+
+
+@cocotb.test()
+async def test_abort_at_take_write(dut):
+    """An aborted write completes in the cycle that the aborted write ahead of it is taken."""
+    await abort_at_take_case(dut, True, 86)
+
+
+# Both channels on shared IDs
+SHARED_IDS = [0x50, 0x53, 0x5A, 0x5F, 0x05, 0xA5]
+PLAIN_IDS = [0x51, 0x52, 0x5B, 0x15, 0x95, 0xE5]
+
+
+def both_channels_round(env, rng):
+    """Reads and writes on six shared IDs, each with a read and a write abort in one
+    cycle, TX aborts on both channels and local completions around them. Six more IDs
+    carry normal reads and writes only, so the pick has to choose."""
+    rnd = Round(env)
+    for axi_id in PLAIN_IDS:
+        for _ in range(2):
+            rnd.add(axi_id, False, rng.choice((1, 2)), True, SRC_LOCAL, ERR_DECODE, 0)
+            rnd.add(axi_id, True, 1, True, SRC_LOCAL, ERR_DECODE, 0)
+    base = len(rnd.requests) + 8 * len(SHARED_IDS) + 6
+    pairs = []
+    for n, axi_id in enumerate(SHARED_IDS):
+        at = base + 3 * n + rng.randrange(3)
+        rnd.add(axi_id, False, rng.choice((1, 2, 4)), False, SRC_MATCH, ERR_NONE,
+                at - rng.randrange(12))
+        rnd.add(axi_id, True, 1, False, SRC_MATCH, rng.choice((ERR_NONE, ERR_REMOTE_SLVERR)),
+                at - rng.randrange(12))
+        read = rnd.add(axi_id, False, rng.choice((1, 4)), False, SRC_LANE0,
+                       prio_code(False, n), at)
+        write = rnd.add(axi_id, True, 1, False, SRC_LANE1, prio_code(True, n), at)
+        pairs.append((read, write))
+        rnd.add(axi_id, False, 1, False, SRC_MATCH, ERR_NONE, at + rng.randrange(-2, 6))
+        rnd.add(axi_id, True, 1, True, SRC_LOCAL, ERR_DEST_FAILED, at + rng.randrange(-2, 6))
+        tx_write = bool(n % 2)
+        rnd.add(axi_id, tx_write, 1 if tx_write else 2, False, SRC_TX_ABORT, ERR_NOT_SENT,
+                at + rng.randrange(1, 8))
+        rnd.add(axi_id, not tx_write, 1, True, SRC_LOCAL, ERR_UNSUPPORTED,
+                at + rng.randrange(0, 8))
+    return rnd, pairs
+
+
+BOTH_CHANNEL_CASES = ("aborts on both channels in one cycle", "both lists see an abort on one ID",
+                      "both take on one ID", "both take an aborted token on one ID",
+                      "a stop on one channel meets the ID on the other")
+
+
+def both_channel_hits(ports, rnd, pairs, hits):
+    for read, write in pairs:
+        if read.complete_cycle == write.complete_cycle:
+            hits[BOTH_CHANNEL_CASES[0]] += 1
+    reads, writes = ports.samples
+    for cycle in range(rnd.first, rnd.last + 1):
+        r = reads.get(cycle)
+        w = writes.get(cycle)
+        if r is None or w is None:
+            continue
+        if set(r.prio_ids) & set(w.prio_ids):
+            hits[BOTH_CHANNEL_CASES[1]] += 1
+        if r.take and w.take and r.taken.axi_id == w.taken.axi_id:
+            hits[BOTH_CHANNEL_CASES[2]] += 1
+            if r.taken_prio and w.taken_prio:
+                hits[BOTH_CHANNEL_CASES[3]] += 1
+        for stopper, other in ((r, w), (w, r)):
+            if stopper.stop and stopper.stopped is not None:
+                axi_id = stopper.stopped.axi_id
+                if (axi_id in other.ready_ids or axi_id in other.prio_ids
+                        or (other.take and other.taken.axi_id == axi_id)):
+                    hits[BOTH_CHANNEL_CASES[4]] += 1
+
+
+@cocotb.test()
+async def test_both_channels_shared_ids(dut):
+    """Reads and writes on the same IDs at once, with aborts on both channels."""
+    env = RobEnv(dut, seed=87)
+    await env.start()
+    env.match_in_order = True
+    env.match_with_last = True
+    ports = ListPorts(env)
+    watch = ReturnWatch(env, 400)
+    hits = Counter()
+    contests = Counter()
+
+    # Free flow, random ready, and both channels stalled until every completion is in
+    for index in range(24):
+        phase = index % 3
+        env.ready_fn = None
+        env.p_rready, env.p_bready = (1.0, 1.0) if phase == 0 else (0.6, 0.5)
+        rnd, pairs = both_channels_round(env, env.rng)
+        ports.clear()
+        if phase == 2:
+            stall(env)
+        rnd.submit()
+        if phase == 2:
+            await settle(env)
+            opened = env.cycle
+            env.ready_fn = lambda now: (True, now > opened + 3)
+        await rnd.finish(2000)
+        for order in rnd.check_picks(ports):
+            contests["RB"[order.channel]] += sum(order.contested.values())
+        both_channel_hits(ports, rnd, pairs, hits)
+    env.ready_fn = None
+    env.p_rready, env.p_bready = 1.0, 1.0
+
+    dut._log.info("coincidences: %s", dict(hits))
+    dut._log.info("picks between a normal and a priority token on R and B: %s", dict(contests))
+    dut._log.info("longest wait for a turn: %d cycles", watch.longest)
+    for name in BOTH_CHANNEL_CASES:
+        check(hits[name] > 0, f"never reached: {name}")
+    check(contests["R"] > 0 and contests["B"] > 0, f"too few contested picks: {dict(contests)}")
+    await env.check_local_pool()
