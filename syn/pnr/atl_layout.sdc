@@ -44,13 +44,18 @@ set block_ports {
 #             to a third unit (the table's same-cycle answers to a tag, the
 #             health lookups, the send handshake between ingress, table and
 #             link), and the split leaves every unit on it the same margin
-#   padding   the driver sends from flops, but its side must also hold the
-#             padding that hold repair adds behind them, because clk_ports
-#             spans both corners (some 200 ps at the slow corner in the
-#             bridge build's completer and link interface, which 15% of the
-#             period did not leave room for, and 60 to 110 ps at the fast
-#             corner behind the table's tag state, the health manager's lookup
-#             answers and the ingress's send tag)
+#   padding   one side has flops right at the port, and that side must also
+#             hold the padding that hold repair adds at them, because
+#             clk_ports spans both corners. Behind a driver's flops that is
+#             some 200 ps at the slow corner in the bridge build's completer
+#             and link interface, which 15% of the period did not leave room
+#             for, and 60 to 110 ps at the fast corner behind the table's tag
+#             state, the health manager's lookup answers and the ingress's
+#             send tag. In front of the reorder buffer's completion code
+#             registers, whose clock arrives some 230 ps after the port
+#             clock's soonest edge at the slow corner, it is some 250 ps at
+#             the slow corner, and 15% of the period left those paths too
+#             little setup room at the fast corner to take it.
 # The shares fit the crossings of both builds as make synth times them, in
 # steps of 5% where they can, and leave every path through a unit at least
 # its own delay between the unit's input and output delays. The padding
@@ -74,7 +79,7 @@ set uneven_splits {
   {atl_ingress   alloc.tag              atl_timeout   alloc.tag              55 through}
   {atl_ingress   alloc.valid            atl_ort       alloc.valid            65 through}
   {atl_ingress   alloc.valid            atl_timeout   alloc.valid            75 through}
-  {atl_ingress   cpl.code               atl_rob       cpl_local.code         85 through}
+  {atl_ingress   cpl.code               atl_rob       cpl_local.code         75 padding}
   {atl_ingress   cpl.token              atl_rob       cpl_local.token        75 through}
   {atl_ingress   cpl.valid              atl_rob       cpl_local.valid        80 through}
   {atl_ingress   drain.marker_ready     atl_health    drain.marker_ready     65 through}
@@ -107,10 +112,10 @@ set uneven_splits {
   {atl_ort       alloc.free_valid       atl_ingress   alloc.free_valid       25 through}
   {atl_ort       cpl_head.token         atl_rob       cpl_tx_abort.token     65 through}
   {atl_ort       cpl_head.valid         atl_rob       cpl_tx_abort.valid     80 through}
-  {atl_ort       cpl_read.code          atl_rob       cpl_lane0.code         85 through}
+  {atl_ort       cpl_read.code          atl_rob       cpl_lane0.code         75 padding}
   {atl_ort       cpl_read.token         atl_rob       cpl_lane0.token        70 through}
   {atl_ort       cpl_read.valid         atl_rob       cpl_lane0.valid        80 through}
-  {atl_ort       cpl_write.code         atl_rob       cpl_lane1.code         85 through}
+  {atl_ort       cpl_write.code         atl_rob       cpl_lane1.code         75 padding}
   {atl_ort       cpl_write.token        atl_rob       cpl_lane1.token        70 through}
   {atl_ort       cpl_write.valid        atl_rob       cpl_lane1.valid        80 through}
   {atl_ort       evt                    atl_regs      evt_ort                75 through}
