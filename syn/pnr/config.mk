@@ -69,12 +69,8 @@ export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_grid.tcl
 
 # The clock pin is placed at the middle of the top edge. Left to the pin
 # placer it landed near a corner of the completer, whose tree then grew by
-# some 100 ps, and the port clock's latency spread with it. The requester
-# build's reorder buffer is the exception: with the pin at the middle it
-# missed hold at WC by 55.6 ps into its lane 1 completion codes, and with
-# the pin where the pin placer puts it, it meets every check.
+# some 100 ps, and the port clock's latency spread with it.
 export IO_CONSTRAINTS = $(call unit_setting,IO_CONSTRAINTS,$(PNR_DIR)clock_pin.tcl)
-IO_CONSTRAINTS_atl_rob_requester =
 
 # The router left violations at the pin columns of mirrored macros in the
 # ingress, the reorder buffer and the completer, and a few between the vias
@@ -103,9 +99,14 @@ HOLD_SLACK_MARGIN_atl_link = 20
 # write data and at a completion code register, with no margin.
 HOLD_SLACK_MARGIN_atl_rob = 20
 
-# The completer missed hold by 1.0 ps at the fast corner at a data macro's
-# write data, with no margin.
-HOLD_SLACK_MARGIN_atl_completer = 20
+# The completer's cpl_data outputs take the most hold padding at the fast
+# corner, and routing moves the port clock's latest arrival on by some 17 ps
+# after repair, so repair aims 60 ps past there.
+HOLD_SLACK_MARGIN_atl_completer = 60
+
+# The health manager lost 0.9 ps of hold at the fast corner after routing
+# on lookup3.state, with no margin.
+HOLD_SLACK_MARGIN_atl_health = 20
 
 # The ingress lost 9 ps of hold at the fast corner between repair after the
 # clock tree and the routed layout, on hl_tx.dest.
