@@ -122,7 +122,7 @@ Reorder buffer
 
 The reorder buffer keeps one linked list per ID and channel (256 read and 256 write lists) with head and tail pointers in flops and a next-pointer RAM per channel. A token is ready when it is done and at the head of its list, and it is pushed to its channel's ready queue exactly once. Both ways of becoming ready (done while head, head while done) are evaluated in one place with same-cycle forwarding, because a miss there hangs an ID.
 
-Aborted tokens carry a deadline, so they go to a priority ready queue that each engine serves first. A token that is ready ahead of an aborted token on the same ID is served with priority too, because otherwise the error waits behind every answered read queued on other IDs.
+Aborted tokens carry a deadline, so the round-robin arbiter that moves ready IDs into each engine's ready queue of four entries takes IDs with aborted tokens first, and while an aborted token waits, the walk goes on past a done token only on an ID that holds one. IDs already in the queue are not overtaken, so up to four normal IDs can still go ahead of a newly ready aborted token. A token that is ready ahead of an aborted token on the same ID is served with priority too, because otherwise the error waits behind every answered read queued on other IDs.
 
 Whether a completion asks for a priority return depends only on its source. The two abort lanes and the TX abort lane always do, and the matcher and ingress never do, so the buffer takes the priority of each completion input as a constant instead of registering it. Only tags keep a priority flag, because a local token is completed by ingress alone.
 

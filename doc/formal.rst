@@ -397,7 +397,7 @@ Each proof can fail. ``make formal_gate_mutants`` applies every deliberate test 
      - destination health
      - every bank's enable taken from the hits of bank 0
      - ``health_gates``
-     - ``u_dest_check``, destinations 4 and 6
+     - ``u_dest_check``, destinations 4 and 7 (with ``a_lookup_current``)
    * - g03
      - timeout walk flags
      - every group's set term taken from the flags of group 0
@@ -449,7 +449,7 @@ Each proof can fail. ``make formal_gate_mutants`` applies every deliberate test 
      - ``rob_gates``
      - ``u_attr_check``, token 0
 
-All twelve rows were caught in one ``make formal_gate_mutants MUTANT_JOBS=1`` run, which took 59 s. Every counterexample failed at step 2, the first rising edge, because the harness starts from any state. The check does not see the data, so it says nothing about an entry decode that writes the wrong entry of an open group, which the unit tests and checkers cover. It also covers only the write conditions that the harness names. A new write path added to a bank must be added to its harness too, or a write through it with the gate shut would go unseen.
+All twelve rows were caught in one ``make formal_gate_mutants MUTANT_JOBS=2`` run on the present RTL, and the table gives the checks that failed in it. Every counterexample failed at step 2, the first rising edge, because the harness starts from any state. The check does not see the data, so it says nothing about an entry decode that writes the wrong entry of an open group, which the unit tests and checkers cover. It also covers only the write conditions that the harness names. A new write path added to a bank must be added to its harness too, or a write through it with the gate shut would go unseen.
 
 Gated flop bank
 ---------------

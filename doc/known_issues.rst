@@ -21,10 +21,8 @@ Missed targets and steps not run
      - State and reason
    * - ``make pnr`` as one command
      - Not run as one command. Its steps were run on one ``make synth`` run: every ``make layout_<build>_<unit>`` and ``make pnr_table``. The layout notes give the figures.
-   * - Layout of the bridge build's reorder buffer
-     - Misses at WC by 189.3 ps of hold into the lane 1 completion code registers and by 6.3 ps of setup at ``ret.tag``, and at BC by 0.6 ps of hold (``make layout_bridge_atl_rob``). A second layout with the clock pin left to the pin placer missed by 153.1 ps of setup and 212.5 ps of hold at WC. The clock tree reaches those registers about 500 ps after the clock pin at WC while the input's virtual clock starts from the soonest arrival at BC (see Port clock latency across corners below). 16 of the 17 units pass.
-   * - Synthesis of the requester build by ideal clocks
-     - ``make synth`` gives the requester build -30.8 ps of worst slack by ideal clocks (-481.9 ps in all), inside the reorder buffer's list from ``cand_token`` to ``prio_any_q``, whose RTL the last change did not touch, while the layout estimate meets the clock by 2 ps and the unit's layout meets it. Timed alone under the unit budgets, the requester build's table misses by 72.7 ps and the bridge build's link interface and completer by 38.4 ps and 72.5 ps before layout repair, and their layouts meet the clock. The bridge build meets the clock by both figures.
+   * - Timing of the units alone in synthesis
+     - Timed alone under the budgets of ``syn/unit_budgets.sdc``, the bridge build's completer misses by 5.2 ps before layout repair (``make synth``). Its layout meets the clock.
    * - Reduced-size layouts
      - Not run on this RTL.
 
@@ -73,7 +71,7 @@ Weaknesses
    * - Register slice with skid entry and clock gate
      - With both SKID and GATE_CLOCK set, the slice's port register and skid entry share one clock gate. No instance and no unit test build uses that setting, so it is not tested.
    * - Port clock latency across corners
-     - The layout's virtual port clock takes one latency from the soonest arrival of the unit's clock tree at the fast corner to the latest at the slow one, because the stock flow times both corners in one mode and ignored separate min and max latencies. Every output fed from flops therefore needs 100 to 200 ps of hold padding at the fast corner, which its side of the crossing must leave room for.
+     - The layout's virtual port clock takes one latency from the soonest arrival of the unit's clock tree at the fast corner to the latest at the slow one, because the stock flow times both corners in one mode and ignored separate min and max latencies. Every output fed from flops therefore needs 100 to 200 ps of hold padding at the fast corner, and every input registered at its pin up to the unit's own tree delay at the slow corner less the soonest arrival (some 250 ps in the reorder buffer), which its side of the crossing must leave room for.
    * - Reorder buffer busy term
      - ``pwr.rob_busy`` leaves out the two-cycle delay line of returned read slots and the local token return flops. A return in flight therefore does not hold off ``lp_req``. It reaches the ingress within two cycles, far below any IDLE_CYCLES that lets a request finish, and nothing is allocated while ``lp_req`` is high anyway.
    * - Assertions that start in reset
@@ -87,7 +85,7 @@ Weaknesses
    * - Reference model and the allocation cycle
      - The reference model judges a request against its destination's state when the request arrives, not in its allocation cycle. The tests that place a state change within a few cycles of a request (``test_fail_sweep``, ``test_power_returns``, ``test_storm``) work out the allocation cycle from the cycle counts of the interface specification themselves.
    * - Late slot return in the reorder buffer's unit test
-     - A slot returned one cycle late (a release delay of 3 on a copy of the RTL) passes the model checks of all 29 unit tests of the reorder buffer. It is caught by the checker property ``a_rsv``, which fails the unit run, by ``rob_returns`` and by ``test_credits``.
+     - A slot returned one cycle late (a release delay of 3 on a copy of the RTL) passes the model checks of all 36 unit tests of the reorder buffer. It is caught by the checker property ``a_rsv``, which fails the unit run, by ``rob_returns`` and by ``test_credits``.
    * - Order of local tokens under a timing fault
      - ``test_local_token_goes_to_the_oldest`` checks which waiting request takes a returned token, not when. A token returned a cycle early or late passes it, and is caught by the exact waits of ``test_local_tokens_at_the_edge`` and by ``atl_credit_chk``.
    * - Latencies without a number in the specification
@@ -104,3 +102,5 @@ Weaknesses
      - ``test_power_returns`` still allows 40 cycles for the rise of ``lp_req`` and 16 for its fall after the link leaves low power, where the interface specification now gives exact counts, which ``test_power`` checks.
    * - Drain answers of several beats
      - That a drain answer of more than one beat is dropped as malformed and releases nothing is checked by the link's unit test of broken framing only on the beat count the link passes on. No test sends such an answer at the top level.
+   * - Mutant runs that fail by an assertion alone
+     - The mutant runner judges a run by the failed test cases in its results. A run in which only a bound checker's assertion fails, and every test passes, is reported as not built, and one in which an assertion fails every cycle can slow the simulator past the time limit and is reported as timed out. No row of either table ends so today, but a row judged so would leave the table instead of counting as killed.

@@ -6,8 +6,8 @@ from its module of the hierarchical netlist that ``make synth`` writes
 (``build/synth/<build>/units/<unit>.v``), with one flow configuration
 (``syn/pnr/config.mk``) and one constraint file (``syn/pnr/atl_layout.sdc``)
 for every unit. The requirements allow this for a block past 40,000 cells,
-and ``make synth`` gives about 417,000 cells and 121 macros in the
-requester build and 530,000 cells and 161 macros in the bridge build. The
+and ``make synth`` gives about 426,000 cells and 121 macros in the
+requester build and 542,000 cells and 161 macros in the bridge build. The
 units are those of the synthesis notes (Synthesis and timing, Unit
 hierarchy). The reset register and the tie cells stay at the top of each
 build and are not laid out.
@@ -87,7 +87,7 @@ largest output delay of its rows. The reasons are these.
    ``receiver`` | the driver sends from flops into deep logic at the receiver (``cfg`` into the ingress aperture subtract gets 10%)
    ``driver`` | the driver's logic is deep and the receiver registers the signal (the completer's event pulses, 77%)
    ``through`` | the path also passes straight through one of the two units, and the split leaves each unit on it the same margin
-   ``padding`` | the driver sends from flops, but its side must also hold the hold padding that repair adds behind them (``inb.hdr`` from the link interface to the completer gets 25%)
+   ``padding`` | one side has flops at the port and must also hold the hold padding that repair adds at them (``inb.hdr`` from the link interface to the completer gets 25%, and the completion codes into the reorder buffer get 75%, which leaves the buffer 750 ps)
 
 The shares start from the splits of synthesis (Synthesis and timing, Port
 budgets of the units), rounded, and the padding shares come from the
@@ -111,7 +111,11 @@ an output needs about the spread less its clock-to-output delay as padding
 at the fast corner (100 ps to 200 ps), and the hold buffers that make it up
 are about 2.5 times slower at the slow corner, where they count against
 setup. That is why an output fed from flops needs a larger share than its
-logic alone would ask for.
+logic alone would ask for. An input that a unit registers at its pin needs
+padding too, about its own tree's arrival at the slow corner less the port
+clock's soonest arrival (some 250 ps at the slow corner in the reorder
+buffer), and that padding counts against setup at the fast corner, where
+the port clock's latest arrival launches the input.
 
 The constraint file has one timing exception. A path straight through a
 unit, from an input to an output, is checked against the period less its
@@ -143,12 +147,12 @@ All units run the stock flow for ASAP7 with the settings below. A setting
    ``IO_PLACER_H``, ``IO_PLACER_V`` | M4 and M5, for ``atl_link`` M4 and M6, M5 and M7 | The link interface has 6,574 ports. On two layers each way its die is sized by its cells, not by its pins.
    ``MACRO_PLACE_HALO``, ``MACRO_ROWS_HALO_X`` | 10 um by 4 um, rows 10 um clear of a macro's sides | Keeps the channel in front of the pin column free of cells and rows.
    ``POST_MACRO_PLACE_TCL`` | ``syn/pnr/macro_grid.tcl`` | Snaps each macro to the M5 track grid.
-   ``IO_CONSTRAINTS`` | ``syn/pnr/clock_pin.tcl`` | Places ``clk`` on M5 at the middle of the top edge. Left to the pin placer it can land near a corner, and the deeper tree from there widens the port clock's latency spread, which every port's hold padding must cover. The requester build's reorder buffer keeps the pin placer's choice, with which it meets hold.
+   ``IO_CONSTRAINTS`` | ``syn/pnr/clock_pin.tcl`` | Places ``clk`` on M5 at the middle of the top edge. Left to the pin placer it can land near a corner, and the deeper tree from there widens the port clock's latency spread, which every port's hold padding must cover.
    ``PRE_GLOBAL_ROUTE_TCL``, ``MACRO_PIN_FENCE`` | ``syn/pnr/macro_pins.tcl``, ``all`` | Fences the macro pin columns on M5.
    ``PLACE_DENSITY``, ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` | 0.60, 0.50 for ``atl_rob``, ``atl_ort`` and ``atl_ingress``, 1 site | Lower density where the macros crowd the routing, and one site of padding to spread the small cells of wide selects.
    ``GLOBAL_PLACEMENT_ARGS`` | ``-routability_target_rc_metric 0.7 -routability_max_inflation_ratio 5`` | Swells the cells of crowded areas until the busiest 1% of the routing grid is at 70% of its capacity.
    ``POST_CTS_TCL``, ``HOLD_BUFFER_PERCENT`` | ``syn/pnr/hold.tcl``, 60%, 100% for ``atl_ingress`` | Hold repair after the clock tree may add buffers up to this share of the cells.
-   ``HOLD_SLACK_MARGIN`` | 0, 20 ps for ``atl_ort``, ``atl_link``, ``atl_rob``, ``atl_ingress`` and ``atl_completer`` | Without it, these units missed hold by a few picoseconds after routing.
+   ``HOLD_SLACK_MARGIN`` | 0, 20 ps for ``atl_ort``, ``atl_link``, ``atl_rob``, ``atl_ingress`` and ``atl_health``, 60 ps for ``atl_completer`` | Without it, these units missed hold by a few picoseconds after routing. The completer's ``cpl_data`` outputs take the most padding, and routing moves the port clock's latest arrival on by some 17 ps after repair.
    ``SETUP_SLACK_MARGIN`` | 0, 20 ps for ``atl_completer`` and ``atl_link`` | Without it, both missed setup by under 3 ps on a path straight through the unit.
    ``POST_FINAL_REPORT_TCL`` | ``syn/pnr/signoff.tcl`` | Writes the sign-off reports.
 
@@ -189,45 +193,31 @@ The figures come from the layouts of each unit on the netlists of one
 ``make synth`` run, each laid out with ``make layout_<build>_<unit>`` and
 read with ``make pnr_table``. ``make pnr`` itself was not run as one
 command. Slacks are the worst end at each corner after extraction, in ps.
-16 of the 17 layouts pass at full size with the configuration and the
-constraint file as they stand. The crossing check passed in both builds, on
-8,175 crossings of the requester build and 9,899 of the bridge build.
+All 17 layouts pass at full size with the configuration and the constraint
+file as they stand. The crossing check passed in both builds, on 8,175
+crossings of the requester build and 9,899 of the bridge build.
 
 .. csv-table:: Unit layouts at full size (``make layout_<build>_<unit>``, ``make pnr_table``)
    :header: Unit, Build, Cells, Macros, Core (um²), Setup WC, Hold WC, Setup BC, Hold BC, DRC, Unrouted, Result
    :delim: |
 
-   ``atl_ingress`` | requester | 39,432 | 27 | 25,826 | +25.8 | +28.1 | +89.5 | +20.8 | 0 | 0 | pass
-   ``atl_ort`` | requester | 68,573 | 12 | 30,178 | +45.8 | +33.4 | +219.2 | +16.8 | 0 | 0 | pass
-   ``atl_timeout`` | requester | 92,715 | 8 | 26,727 | +29.0 | +16.0 | +279.1 | +10.7 | 0 | 0 | pass
-   ``atl_health`` | requester | 99,963 | 0 | 25,334 | +167.1 | +62.2 | +299.3 | +14.9 | 0 | 0 | pass
-   ``atl_rsp_match`` | requester | 7,284 | 0 | 1,280 | +211.2 | +28.3 | +347.8 | +9.1 | 0 | 0 | pass
-   ``atl_rob`` | requester | 212,827 | 50 | 105,431 | +36.6 | +24.1 | +44.6 | +19.5 | 0 | 0 | pass
-   ``atl_link`` | requester | 33,405 | 24 | 13,883 | +42.4 | +13.7 | +174.1 | +13.3 | 0 | 0 | pass
-   ``atl_regs`` | requester | 12,829 | 0 | 3,348 | +29.4 | +33.5 | +200.1 | +9.5 | 0 | 0 | pass
-   ``atl_ingress`` | bridge | 39,729 | 27 | 25,826 | +26.4 | +23.2 | +89.8 | +13.0 | 0 | 0 | pass
-   ``atl_ort`` | bridge | 67,198 | 12 | 30,347 | +38.1 | +22.8 | +216.0 | +26.1 | 0 | 0 | pass
-   ``atl_timeout`` | bridge | 93,321 | 8 | 26,727 | +23.0 | +42.9 | +290.8 | +7.0 | 0 | 0 | pass
-   ``atl_health`` | bridge | 101,053 | 0 | 25,670 | +154.7 | +80.0 | +282.1 | +10.8 | 0 | 0 | pass
-   ``atl_rsp_match`` | bridge | 6,668 | 0 | 1,280 | +223.4 | +27.0 | +347.4 | +9.0 | 0 | 0 | pass
-   ``atl_rob`` | bridge | 209,601 | 50 | 105,431 | -6.3 | -189.3 | +95.2 | -0.6 | 0 | 0 | miss
-   ``atl_link`` | bridge | 61,904 | 54 | 29,146 | +34.4 | +30.6 | +157.2 | +2.1 | 0 | 0 | pass
-   ``atl_regs`` | bridge | 12,800 | 0 | 3,348 | +28.7 | +36.1 | +200.0 | +9.7 | 0 | 0 | pass
-   ``atl_completer`` | bridge | 146,027 | 10 | 43,481 | +40.6 | +44.4 | +173.7 | +16.3 | 0 | 0 | pass
-
-The bridge build's reorder buffer misses at WC by 189.3 ps of hold into its
-lane 1 completion code registers (``link_early_code_q``, from the input
-``cpl_lane1.code``), by 6.3 ps of setup at the output ``ret.tag``, and at BC
-by 0.6 ps of hold on the same registers. The clock tree reaches those
-registers about 500 ps after the clock pin at WC, while the input's virtual
-clock starts from the soonest arrival at the fast corner (see Port clock
-latency across corners in the known-issues list), and hold repair left them
-short. A second layout with the clock pin left to the pin placer did worse
-(setup -153.1 ps and hold -212.5 ps at WC). The requester build's reorder
-buffer passes only with the clock pin left to the pin placer, which is why
-its setting differs from the bridge build's (``IO_CONSTRAINTS_atl_rob_requester``
-in ``syn/pnr/config.mk``). With the clock pin at the middle of the top edge it
-missed hold at WC by 55.6 ps on the same registers.
+   ``atl_ingress`` | requester | 38,986 | 27 | 25,826 | +25.7 | +18.2 | +90.0 | +17.1 | 0 | 0 | pass
+   ``atl_ort`` | requester | 70,752 | 12 | 30,178 | +30.2 | +42.8 | +191.6 | +16.8 | 0 | 0 | pass
+   ``atl_timeout`` | requester | 95,208 | 8 | 26,895 | +8.0 | +33.2 | +274.6 | +5.9 | 0 | 0 | pass
+   ``atl_health`` | requester | 98,603 | 0 | 25,342 | +65.1 | +58.4 | +260.0 | +30.4 | 0 | 0 | pass
+   ``atl_rsp_match`` | requester | 7,165 | 0 | 1,280 | +216.1 | +28.3 | +348.3 | +9.7 | 0 | 0 | pass
+   ``atl_rob`` | requester | 218,850 | 50 | 108,042 | +41.8 | +42.4 | +126.6 | +22.6 | 0 | 0 | pass
+   ``atl_link`` | requester | 34,909 | 24 | 13,883 | +35.1 | +20.5 | +171.4 | +19.4 | 0 | 0 | pass
+   ``atl_regs`` | requester | 12,811 | 0 | 3,351 | +28.0 | +31.2 | +199.8 | +8.0 | 0 | 0 | pass
+   ``atl_ingress`` | bridge | 40,763 | 27 | 25,774 | +25.0 | +28.7 | +89.7 | +13.6 | 0 | 0 | pass
+   ``atl_ort`` | bridge | 69,683 | 12 | 30,187 | +26.3 | +44.3 | +220.8 | +22.7 | 0 | 0 | pass
+   ``atl_timeout`` | bridge | 91,593 | 8 | 26,878 | +22.8 | +37.3 | +301.9 | +7.9 | 0 | 0 | pass
+   ``atl_health`` | bridge | 100,453 | 0 | 25,575 | +151.9 | +61.4 | +310.9 | +15.8 | 0 | 0 | pass
+   ``atl_rsp_match`` | bridge | 6,290 | 0 | 1,280 | +233.3 | +28.2 | +348.1 | +8.9 | 0 | 0 | pass
+   ``atl_rob`` | bridge | 213,777 | 50 | 108,060 | +134.2 | +18.2 | +169.6 | +19.2 | 0 | 0 | pass
+   ``atl_link`` | bridge | 62,255 | 54 | 29,136 | +28.3 | +18.7 | +151.7 | +21.0 | 0 | 0 | pass
+   ``atl_regs`` | bridge | 12,750 | 0 | 3,323 | +29.8 | +35.5 | +200.6 | +7.0 | 0 | 0 | pass
+   ``atl_completer`` | bridge | 163,122 | 10 | 43,278 | +46.4 | +71.3 | +180.6 | +10.4 | 0 | 0 | pass
 
 The reduced-size targets (``make synth_reduced_<build>_<unit>``, ``make
 layout_reduced_<build>_<unit>``, ``make equiv_reduced_<build>_<unit>``) stay
@@ -237,9 +227,8 @@ RTL.
 Routed netlist checks
 ---------------------
 
-Each routed unit netlist was proved equal to its RTL, the bridge build's
-reorder buffer included, with ``EQUIV_THREADS`` of 2 (3 for the reorder
-buffers) and several jobs sharing the machine. The top module is that of
+Each routed unit netlist was proved equal to its RTL with ``EQUIV_THREADS``
+of 2 and several jobs sharing the machine. The top module is that of
 ``make synth``, with the units as boxes, and the references are those of the
 same ``make synth`` run.
 
@@ -247,18 +236,18 @@ same ``make synth`` run.
    :header: Unit, Requester build, Bridge build
    :delim: |
 
-   ``atl_ingress`` | equivalent (20 s, 0.3 GB) | equivalent (90 s, 0.2 GB)
-   ``atl_ort`` | equivalent (239 s, 1.4 GB) | equivalent (255 s, 1.4 GB)
-   ``atl_timeout`` | equivalent (91 s, 1.1 GB) | equivalent (83 s, 1.1 GB)
-   ``atl_health`` | equivalent (153 s, 1.3 GB) | equivalent (221 s, 1.3 GB)
+   ``atl_ingress`` | equivalent (110 s, 0.2 GB) | equivalent (146 s, 0.2 GB)
+   ``atl_ort`` | equivalent (976 s, 1.4 GB) | equivalent (930 s, 1.5 GB)
+   ``atl_timeout`` | equivalent (320 s, 1.1 GB) | equivalent (325 s, 1.1 GB)
+   ``atl_health`` | equivalent (1,318 s, 1.5 GB) | equivalent (1,374 s, 1.4 GB)
    ``atl_rsp_match`` | equivalent (2 s, 0.1 GB) | equivalent (2 s, 0.1 GB)
-   ``atl_rob`` | equivalent (1,071 s, 2.4 GB) | equivalent (633 s, 2.5 GB)
-   ``atl_link`` | equivalent (11 s, 0.1 GB) | equivalent (20 s, 0.2 GB)
-   ``atl_regs`` | equivalent (10 s, 0.1 GB) | equivalent (8 s, 0.1 GB)
-   ``atl_completer`` | none | equivalent (83 s, 0.9 GB)
-   top module (units as boxes) | equivalent (1 s, 0.1 GB) | equivalent (5 s, 0.1 GB)
+   ``atl_rob`` | equivalent (1,533 s, 2.0 GB) | equivalent (1,608 s, 2.2 GB)
+   ``atl_link`` | equivalent (12 s, 0.1 GB) | equivalent (19 s, 0.2 GB)
+   ``atl_regs`` | equivalent (9 s, 0.1 GB) | equivalent (12 s, 0.1 GB)
+   ``atl_completer`` | none | equivalent (596 s, 0.9 GB)
+   top module (units as boxes) | equivalent (2 s, 0.1 GB) | equivalent (2 s, 0.1 GB)
 
 ``make gls_routed_requester`` and ``make gls_routed_bridge`` pass both
-netlist tests on the builds stitched from these layouts, the bridge build's
-with the reorder buffer layout that misses timing. All control outputs are
-known after reset from X, and the traffic test matches the reference model.
+netlist tests on the builds stitched from these layouts. All control outputs
+are known after reset from X, and the traffic test matches the reference
+model.

@@ -149,24 +149,22 @@ pessimistic of the two. Neither replaces a timed layout.
    :header: Build, Cells, Registers, Area (um²), Clock gates, Slack by layout estimate (ps), Worst slack by ideal clocks (ps), Total negative slack (ps)
    :delim: |
 
-   requester | 416,160 | 68,029 | 79,481 | 242 | +2 | -30.8 | -481.9
-   bridge | 535,400 | 95,258 | 101,017 | 294 | +12 | +47.9 | 0
+   requester | 425,607 | 68,029 | 80,451 | 242 | +26 | +122.7 | 0
+   bridge | 541,520 | 95,258 | 101,798 | 294 | +2 | +66.6 | 0
 
 By the layout estimate, the latest path of the requester build runs from the
-destination command register (``u_regs/cmd_dest_q``) to a bank clock-gate
-enable of the health manager (``u_health``). That of the bridge build runs
-from the response matcher's tag register (``u_rsp_match/s1_tag_q``) to a bank
-clock-gate enable of the table state (``u_ort/u_state``). By ideal clocks the
-worst paths are these. The requester build misses by ideal clocks on a path
-inside the reorder buffer whose RTL the last change did not touch (see Ideal-clock
-slack between runs in the known-issues list).
+response matcher's tag register (``u_rsp_match/s1_tag_q``) to a bank
+clock-gate enable of the table state (``u_ort/u_state``). That of the bridge
+build runs from the completer's R output slice (``u_completer/u_r_slice``) to
+a group clock-gate enable of its slot table (``u_completer/u_slots``). By
+ideal clocks the worst paths are these.
 
 .. csv-table:: Worst paths by ideal clocks (``make synth``)
    :header: Build, Start, End, Slack (ps)
    :delim: |
 
-   requester | ``u_rob/g_list[0].u_list.cand_token`` | ``u_rob/g_list[0].u_list.prio_any_q`` | -30.8
-   bridge | ``u_completer/u_r_slice.data_q`` | ``u_completer/u_timer.u_queue.wr_ptr`` | +47.9
+   requester | ``u_rob/link_tag_q`` | ``u_rob/g_list[1].u_list.prio_any_q`` | +122.7
+   bridge | ``u_completer/u_b_slice.rd_ptr`` | ``u_completer/u_wr_done.wr_ptr`` | +66.6
 
 Neither build has a path from the ingress through the health manager or the
 reorder buffer and back, because the ingress takes the health state and its
@@ -176,25 +174,23 @@ The units hold the cells below. The top module of each build holds the reset
 register and its copies (9 flops in the requester build and 10 in the bridge
 build) and 12 other cells. ``units.txt`` and ``budgets.txt`` also give the
 area of each unit and its slack under the port budgets. Timed alone under
-the budgets of ``syn/unit_budgets.sdc``, three units miss the clock before
-layout repair: the requester build's table by 72.7 ps (from ``tx.req_abort``
-to its event outputs), and the bridge build's link interface by 38.4 ps (from
-``req_data.valid`` through to ``cpl_data.ready``) and completer by 72.5 ps.
-Every other unit meets it. The unit layouts decide, with their own repair.
+the budgets of ``syn/unit_budgets.sdc``, one unit misses the clock before
+layout repair, the bridge build's completer by 5.2 ps. Every other unit
+meets it. The unit layouts decide, with their own repair.
 
 .. csv-table:: Units of the builds (``make synth``)
    :header: Unit, "Cells, requester", "Registers, requester", "Macros, requester", "Cells, bridge", "Registers, bridge", "Macros, bridge"
    :delim: |
 
-   ``atl_ingress`` | 21,924 | 4,504 | 27 | 21,943 | 4,504 | 27
-   ``atl_ort`` | 46,633 | 5,073 | 12 | 47,480 | 5,073 | 12
-   ``atl_timeout`` | 76,420 | 11,820 | 8 | 77,102 | 11,820 | 8
-   ``atl_health`` | 82,794 | 8,404 | 0 | 84,662 | 8,404 | 0
-   ``atl_rsp_match`` | 3,470 | 1,120 | 0 | 3,475 | 1,120 | 0
-   ``atl_rob`` | 163,090 | 31,806 | 50 | 162,652 | 31,806 | 50
-   ``atl_link`` | 12,141 | 3,294 | 24 | 22,109 | 6,071 | 54
-   ``atl_regs`` | 9,667 | 1,999 | 0 | 9,651 | 1,999 | 0
-   ``atl_completer`` | none | none | none | 106,304 | 24,451 | 10
+   ``atl_ingress`` | 21,932 | 4,504 | 27 | 21,808 | 4,504 | 27
+   ``atl_ort`` | 47,078 | 5,073 | 12 | 46,843 | 5,073 | 12
+   ``atl_timeout`` | 77,026 | 11,820 | 8 | 77,035 | 11,820 | 8
+   ``atl_health`` | 82,203 | 8,404 | 0 | 83,705 | 8,404 | 0
+   ``atl_rsp_match`` | 3,476 | 1,120 | 0 | 3,469 | 1,120 | 0
+   ``atl_rob`` | 172,087 | 31,806 | 50 | 171,873 | 31,806 | 50
+   ``atl_link`` | 12,110 | 3,294 | 24 | 22,059 | 6,071 | 54
+   ``atl_regs`` | 9,674 | 1,999 | 0 | 9,540 | 1,999 | 0
+   ``atl_completer`` | none | none | none | 105,166 | 24,451 | 10
 
 Units at reduced size
 ---------------------
