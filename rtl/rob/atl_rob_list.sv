@@ -96,8 +96,8 @@ module atl_rob_list #(
   logic [NUM_IDS-1:0] ready_d;
   logic [NUM_IDS-1:0] ready_early;
   logic [NUM_IDS-1:0] prio_early;
-  logic [NUM_IDS-1:0] stop_ids;
-  logic [NUM_IDS-1:0] cand_ids;
+  logic [NUM_IDS-1:0] stop_onehot;
+  logic [NUM_IDS-1:0] cand_onehot;
   logic [NUM_IDS-1:0] pick_clear;
   logic cand_clear;
   logic [NUM_GROUPS-1:0] ready_any_q;
@@ -337,45 +337,46 @@ module atl_rob_list #(
     end
   end
 
-  assign pick_id = {pick_group, pick_member};
-  assign pick = (|group_vec) && (32'(queue_count) + 32'(pick_valid_q) < READY_DEPTH);
+  assign pick_id     = {pick_group, pick_member};
+  assign pick        = (|group_vec) && (32'(queue_count) + 32'(pick_valid_q) < READY_DEPTH);
 
   // Next ready set and group flags
   //
-  // The walk's stop and take come late in the cycle, from the done flags of the
-  // candidate and the parked token. A stop sets the ready bit of stop_id, and the
-  // take of the last aborted token of the candidate's ID clears that ID's priority
-  // flag. Every group flag is built from terms over the early bits of its IDs,
-  // and the two late signals only pick among them at the end.
+  // We build each group flag from the early bits of its IDs and let stop_ready and
+  // cand_clear select at the end, because both come late from the done flags of the
+  // candidate and the parked token.
   assign pick_clear  = NUM_IDS'(pick) << pick_id;
   assign ready_early = (ready_q & ~pick_clear) | ready_set;
-  assign stop_ids    = NUM_IDS'(1) << stop_id;
-  assign cand_ids    = NUM_IDS'(1) << cand_id;
-  assign ready_d     = ready_early | (stop_ready ? stop_ids : '0);
+  assign stop_onehot = NUM_IDS'(1) << stop_id;
+  assign cand_onehot = NUM_IDS'(1) << cand_id;
+  assign ready_d     = ready_early | (stop_ready ? stop_onehot : '0);
   assign prio_early  = prio_nz_q | prio_hit;
   assign prio_change = (|prio_valid) | (take & cand_prio);
   assign cand_clear  = take & cand_prio & (prio_cnt_q[cand_id] == CNT_W'(1));
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      logic [GROUP-1:0] ready_g;
-      logic [GROUP-1:0] stop_g;
-      logic [GROUP-1:0] cand_g;
-      logic [GROUP-1:0] prio_g;
-      logic [GROUP-1:0] hit_g;
-      logic [GROUP-1:0] held_g;
-      ready_g = ready_early[g*GROUP+:GROUP];
-      stop_g  = stop_ids[g*GROUP+:GROUP];
-      cand_g  = cand_ids[g*GROUP+:GROUP];
-      prio_g  = prio_early[g*GROUP+:GROUP];
-      hit_g   = prio_hit[g*GROUP+:GROUP];
-      held_g  = prio_nz_q[g*GROUP+:GROUP];
+      logic [GROUP-1:0] ready_group;
+      logic [GROUP-1:0] stop_group;
+      logic [GROUP-1:0] cand_group;
+      logic [GROUP-1:0] prio_group;
+      logic [GROUP-1:0] hit_group;
+      logic [GROUP-1:0] held_group;
 
-      ready_any_d[g] = (|ready_g) | (stop_ready & (|stop_g));
-      prio_any_d[g] = (|(ready_g & prio_g & ~cand_g)) | (|(ready_g & cand_g & hit_g)) |
-          ((|(ready_g & cand_g & held_g)) & !cand_clear) |
-          (stop_ready & ((|(stop_g & prio_g & ~cand_g)) | (|(stop_g & cand_g & hit_g)) |
-                         ((|(stop_g & cand_g & held_g)) & !cand_clear)));
+      ready_group = ready_early[g*GROUP+:GROUP];
+      stop_group = stop_onehot[g*GROUP+:GROUP];
+      cand_group = cand_onehot[g*GROUP+:GROUP];
+      prio_group = prio_early[g*GROUP+:GROUP];
+      hit_group = prio_hit[g*GROUP+:GROUP];
+      held_group = prio_nz_q[g*GROUP+:GROUP];
+
+      ready_any_d[g] = (|ready_group) | (stop_ready & (|stop_group));
+      prio_any_d[g] = (|(ready_group & prio_group & ~cand_group)) |
+          (|(ready_group & cand_group & hit_group)) |
+          ((|(ready_group & cand_group & held_group)) & !cand_clear) |
+          (stop_ready & ((|(stop_group & prio_group & ~cand_group)) |
+                         (|(stop_group & cand_group & hit_group)) |
+                         ((|(stop_group & cand_group & held_group)) & !cand_clear)));
     end
   end
 
