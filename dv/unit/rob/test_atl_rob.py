@@ -1,6 +1,8 @@
 """Unit tests of atl_rob against the model in rob_model.py."""
 
-from collections import Counter
+import bisect
+import math
+from collections import Counter, defaultdict
 
 import cocotb
 from cocotb.triggers import FallingEdge, ReadOnly
@@ -26,7 +28,10 @@ from rob_model import (
     ERR_NONE,
     ERR_NOT_SENT,
     ERR_READ_TIMEOUT,
+    ERR_REMOTE_DECERR,
     ERR_REMOTE_SLVERR,
+    ERR_REMOTE_TIMEOUT,
+    ERR_TAGS_QUARANTINED,
     ERR_UNSUPPORTED,
     ERR_WRITE_UNKNOWN,
     ModelError,
@@ -1587,3 +1592,434 @@ async def test_both_channels_shared_ids(dut):
         check(hits[name] > 0, f"never reached: {name}")
     check(contests["R"] > 0 and contests["B"] > 0, f"too few contested picks: {dict(contests)}")
     await env.check_local_pool()
+
+
+# Random rounds on chosen sets of IDs. Each round appends several tokens per ID,
+# completes them from all five sources in random order and drains. The pick
+# order is then checked from the list ports, and the priority bound from the
+# completion and finish cycles at the ports.
+CHANNEL_WATCHDOG = 64
+# Normal responses that may still leave on a channel once a token served with
+# priority has its turn: four IDs in the ready queue, the engine's token with its
+# walk and park registers, the three R queue entries and the output register,
+# and three for the cycles before the pick sees the token, after its completion
+# or after the token ahead of it has left.
+PRIORITY_AHEAD = 4 + 1 + 2 + 3 + 1 + 3
+ROUND_DRAIN_LIMIT = 6000
+LONG_STALL = 100
+# Held reads must fit in the slots, or their own appends would wait for good
+ROUND_SLOTS = NUM_SLOTS - 64
+ROUND_LOCAL = NUM_LOCAL - 16
+LOCAL_CODES = (ERR_UNSUPPORTED, ERR_DECODE, ERR_DEST_FAILED, ERR_TAGS_QUARANTINED)
+REMOTE_CODES = (ERR_REMOTE_SLVERR, ERR_REMOTE_DECERR, ERR_REMOTE_TIMEOUT)
+
+
+class BurstyReady:
+    """One channel's ready in runs: random, open, long stalls and single-cycle pulses."""
+
+    MODES = ("random", "pulse", "open", "stall")
+    WEIGHTS = (35, 30, 20, 15)
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.mode = None
+        self.left = 0
+        self.gap = 0
+        self.chance = 0.5
+
+    def next(self):
+        rng = self.rng
+        if self.left <= 0:
+            self.mode = rng.choices(self.MODES, self.WEIGHTS)[0]
+            self.left = {"random": rng.randint(20, 120), "pulse": rng.randint(30, 120),
+                         "open": rng.randint(10, 60),
+                         "stall": rng.randint(LONG_STALL, 3 * LONG_STALL)}[self.mode]
+            self.chance = rng.uniform(0.2, 0.9)
+            self.gap = rng.randint(1, 10)
+        self.left -= 1
+        if self.mode == "random":
+            return rng.random() < self.chance
+        if self.mode == "pulse":
+            if self.gap:
+                self.gap -= 1
+                return False
+            self.gap = rng.randint(1, 10)
+            return True
+        return self.mode == "open"
+
+
+class Backpressure:
+    """R and B ready for the env, with a watchdog on each channel.
+
+    A channel that keeps its ready high for CHANNEL_WATCHDOG cycles without taking
+    anything, while the model holds a done token at the head of one of its IDs,
+    is hung. Ready and the accepted beats are recorded for the coverage counts.
+    """
+
+    def __init__(self, env):
+        self.env = env
+        self.channels = (BurstyReady(env.rng), BurstyReady(env.rng))
+        self.held = False
+        self.first = None
+        self.ready = ([], [])
+        self.idle_run = [0, 0]
+        self.low_run = [0, 0]
+        self.long_stalls = [0, 0]
+
+    def __call__(self, cycle):
+        env = self.env
+        if self.first is None:
+            self.first = cycle
+        accepted = (env.r_accept_cycles, env.b_accept_cycles)
+        valid = (value_of(env.dut.rvalid), value_of(env.dut.bvalid))
+        values = []
+        for channel in (0, 1):
+            record = self.ready[channel]
+            if record and record[-1]:
+                taken = accepted[channel] and accepted[channel][-1] == cycle - 1
+                head = None if taken else self.done_head(channel)
+                self.idle_run[channel] = 0 if head is None else self.idle_run[channel] + 1
+                if self.idle_run[channel] > CHANNEL_WATCHDOG:
+                    raise ModelError(
+                        f"{'RB'[channel]} hung: token {head.token} on ID {head.axi_id} is done "
+                        f"at the head and {CHANNEL_WATCHDOG} ready cycles took nothing")
+            value = False if self.held else self.channels[channel].next()
+            if value and self.low_run[channel] >= LONG_STALL and valid[channel]:
+                self.long_stalls[channel] += 1
+            self.low_run[channel] = 0 if value else self.low_run[channel] + 1
+            record.append(value)
+            values.append(value)
+        return values[0], values[1]
+
+    def done_head(self, channel):
+        write = bool(channel)
+        for (list_write, _), queue in self.env.model.lists.items():
+            if list_write == write and queue and queue[0].code is not None:
+                return queue[0]
+        return None
+
+    def pulses_taken(self, channel):
+        """Beats taken on a ready that was high for that one cycle alone."""
+        record = self.ready[channel]
+        accepted = (self.env.r_accept_cycles, self.env.b_accept_cycles)[channel]
+        count = 0
+        for cycle in accepted:
+            index = cycle - self.first
+            if (0 < index < len(record) - 1 and not record[index - 1]
+                    and not record[index + 1]):
+                count += 1
+        return count
+
+
+def normal_request(rng, axi_id, write, room):
+    if room["local"] and rng.random() < 0.25:
+        room["local"] -= 1
+        code = rng.choice(LOCAL_CODES)
+        beats = 1 if write else rng.randint(1, 4)
+        if code == ERR_UNSUPPORTED and not write and rng.random() < 0.3:
+            beats = rng.randint(5, 16)
+        return Request(axi_id, write, beats, True, SRC_LOCAL, code, None, beats - 1)
+    code = ERR_NONE if rng.random() < 0.8 else rng.choice(REMOTE_CODES)
+    beats = 1 if write else rng.choice((1, 1, 2, 4))
+    return Request(axi_id, write, beats, False, SRC_MATCH, code, None)
+
+
+def abort_request(rng, axi_id, write):
+    beats = 1 if write else rng.choice((1, 2, 4))
+    if rng.random() < 0.35:
+        return Request(axi_id, write, beats, False, SRC_TX_ABORT, ERR_NOT_SENT, None)
+    if write:
+        code = rng.choice((ERR_WRITE_UNKNOWN, ERR_DEST_ABORT_WRITE_UNKNOWN, ERR_NOT_SENT))
+        return Request(axi_id, True, 1, False, SRC_LANE1, code, None)
+    code = rng.choice((ERR_READ_TIMEOUT, ERR_DEST_ABORT_READ, ERR_NOT_SENT))
+    return Request(axi_id, False, beats, False, SRC_LANE0, code, None)
+
+
+class RandomRound:
+    """Busy IDs with long lists of normal tokens, and mixed IDs with aborts among theirs.
+
+    A token either completes a few cycles after its append or is held and released
+    at a tick after the last append. With a spread of zero every held token is
+    released in one cycle, so each source completes one per cycle from then on.
+    """
+
+    def __init__(self, env, ids, id_count):
+        rng = env.rng
+        chosen = rng.sample(ids, id_count)
+        busy = chosen[:rng.randint(1, min(3, len(chosen)))]
+        room = {"local": ROUND_LOCAL}
+        slots = ROUND_SLOTS
+        per_id = []
+        for axi_id in chosen:
+            tokens = []
+            count = rng.randint(8, 24) if axi_id in busy else rng.randint(2, 6)
+            for _ in range(count):
+                write = rng.random() < 0.4
+                if axi_id not in busy and rng.random() < 0.35:
+                    req = abort_request(rng, axi_id, write)
+                else:
+                    req = normal_request(rng, axi_id, write, room)
+                if req.reserve:
+                    if req.beats > slots:
+                        continue
+                    slots -= req.beats
+                tokens.append(req)
+            if tokens:
+                per_id.append(tokens)
+
+        # Appends interleave the IDs, each ID keeping its own order
+        self.requests = []
+        while per_id:
+            tokens = rng.choice(per_id)
+            self.requests.append(tokens.pop(0))
+            if not tokens:
+                per_id.remove(tokens)
+
+        self.spread = rng.choice((0, 0, 3, 12, 40))
+        early = rng.choice((0.0, 0.3, 0.7))
+        self.ticks = defaultdict(list)
+        for req in self.requests:
+            if rng.random() < early:
+                floor = {SRC_MATCH: MIN_DATA_DELAY, SRC_LOCAL: 0}.get(req.source, 1)
+                req.delay = rng.randint(floor, 30)
+            else:
+                last = self.spread // 3 if req.axi_id in busy else self.spread
+                self.ticks[rng.randint(0, last)].append(req)
+        self.stall = rng.random() < 0.35
+
+    async def run(self, env, pressure):
+        pressure.held = self.stall
+        for req in self.requests:
+            env.submit(req)
+        await step_until(env, lambda: not env.append_q, 2000, "appends of the round")
+        for tick in range(self.spread + 1):
+            for req in self.ticks.get(tick, []):
+                env.release(req)
+            await env.step()
+        if self.stall:
+            await env.run(env.rng.randint(0, 12))
+            pressure.held = False
+        await env.drain(ROUND_DRAIN_LIMIT)
+
+
+class PriorityCheck:
+    """The priority rule of the reorder buffer, from completion and finish cycles.
+
+    An aborted token and every token ahead of it on its ID are served with
+    priority. Such a token has its turn once it and the tokens ahead of it are
+    done, the one ahead of it has left and an aborted token at or behind it has
+    completed. From then until it leaves, at most PRIORITY_AHEAD normal tokens
+    may leave on its channel. The ready queue is served before the walk, so each
+    token of a priority ID takes its turn on its own. A token counts as normal
+    only if no aborted token at or behind it had completed before it left.
+    """
+
+    def __init__(self):
+        self.ahead = Counter()
+        self.places = Counter()
+        self.passed = Counter()
+        self.together = Counter()
+
+    def add_round(self, requests):
+        lists = defaultdict(list)
+        for req in requests:
+            check(req.finish_cycle is not None, f"token {req.token} never returned")
+            lists[(req.write, req.axi_id)].append(req)
+        turn = {}
+        boost = {}
+        for queue in lists.values():
+            queue.sort(key=lambda req: req.append_cycle)
+            first_abort = math.inf
+            for req in reversed(queue):
+                if req.source in PRIO_SOURCES:
+                    first_abort = min(first_abort, req.complete_cycle)
+                boost[req] = first_abort
+            latest = 0
+            previous = None
+            for req in queue:
+                latest = max(latest, req.complete_cycle)
+                turn[req] = max(latest, previous.finish_cycle if previous is not None else 0)
+                previous = req
+
+        # Completions in one cycle
+        sources = defaultdict(set)
+        for req in requests:
+            sources[req.complete_cycle].add(req.source)
+        for found in sources.values():
+            prio = len(found & set(PRIO_SOURCES))
+            if prio and len(found) - prio:
+                self.together["priority with normal"] += 1
+            if prio >= 2:
+                self.together["two or more priority"] += 1
+            if len(found) >= 4:
+                self.together["four or more sources"] += 1
+
+        violations = []
+        for write in (False, True):
+            mine = [req for req in requests if req.write == write]
+            normal = [req for req in mine if boost[req] >= req.finish_cycle]
+            finishes = sorted(req.finish_cycle for req in normal)
+            for served in mine:
+                if boost[served] >= served.finish_cycle:
+                    continue
+                start = max(turn[served], boost[served])
+                ahead = (bisect.bisect_left(finishes, served.finish_cycle)
+                         - bisect.bisect_right(finishes, start))
+                self.ahead[ahead] += 1
+                if ahead > PRIORITY_AHEAD:
+                    violations.append(self.describe(ahead, served, start, normal))
+                for other in normal:
+                    if (other.axi_id != served.axi_id and turn[other] <= start
+                            and other.finish_cycle > served.finish_cycle):
+                        self.passed[(group_of(served.axi_id), group_of(other.axi_id))] += 1
+
+                if served.source not in PRIO_SOURCES:
+                    continue
+                queue = lists[(write, served.axi_id)]
+                waiting = [req for req in queue[:queue.index(served)]
+                           if req.finish_cycle > served.complete_cycle]
+                if not waiting:
+                    place = "at the head"
+                elif all(req.complete_cycle < served.complete_cycle for req in waiting):
+                    place = "behind done tokens"
+                else:
+                    place = "behind pending tokens"
+                self.places[("RB"[write], place)] += 1
+        return violations
+
+    @staticmethod
+    def describe(ahead, served, start, normal):
+        others = sorted((req for req in normal
+                         if start < req.finish_cycle < served.finish_cycle),
+                        key=lambda req: req.finish_cycle)
+        listed = ", ".join(f"ID {req.axi_id} token {req.token} out at {req.finish_cycle}"
+                           for req in others)
+        kind = "aborted token" if served.source in PRIO_SOURCES else "token ahead of an abort"
+        return (f"{'B' if served.write else 'R'}: {kind} {served.token} on ID {served.axi_id} "
+                f"(source {served.source}) had its turn at cycle {start} and left at "
+                f"{served.finish_cycle}, after {ahead} normal responses, above "
+                f"{PRIORITY_AHEAD}: {listed}")
+
+
+WALK_EVENTS = ("walk take", "walk take of the last abort", "stop on a done token",
+               "stop on a token not done")
+
+
+def walk_hits(ports, requests, first, last, hits):
+    """Walk takes and stops of one round, from the list ports."""
+    lists = defaultdict(list)
+    for req in sorted(requests, key=lambda req: req.append_cycle):
+        lists[(req.write, req.axi_id)].append(req)
+    for channel in (0, 1):
+        name = "RB"[channel]
+        for cycle, sample in ports.window(channel, first, last):
+            if sample.take and not sample.popped:
+                hits[(name, "walk take")] += 1
+                taken = sample.taken
+                if taken is not None and taken.source in PRIO_SOURCES:
+                    queue = lists[(taken.write, taken.axi_id)]
+                    behind = queue[queue.index(taken) + 1:]
+                    if not any(req.source in PRIO_SOURCES and req.complete_cycle <= cycle
+                               for req in behind):
+                        hits[(name, "walk take of the last abort")] += 1
+            if sample.stop:
+                hits[(name, "stop on a done token" if sample.stop_ready
+                      else "stop on a token not done")] += 1
+
+
+async def random_groups(dut, seed, ids, id_counts, cycles):
+    env = RobEnv(dut, seed=seed)
+    await env.start()
+    pressure = Backpressure(env)
+    env.ready_fn = pressure
+    ports = ListPorts(env)
+    rule = PriorityCheck()
+    picks = Counter()
+    walks = Counter()
+    start = env.cycle
+    rounds = 0
+    tokens = 0
+    failures = []
+    while env.cycle - start < cycles:
+        rnd = RandomRound(env, ids, env.rng.randint(*id_counts))
+        ports.clear()
+        first = env.cycle + 1
+        await rnd.run(env, pressure)
+        for channel in (0, 1):
+            order = PickOrder(ports, channel, rnd.requests, first, env.cycle)
+            picks["RB"[channel]] += sum(order.contested.values())
+            order.check_priority()
+        rounds += 1
+        tokens += len(rnd.requests)
+        failures += rule.add_round(rnd.requests)
+        walk_hits(ports, rnd.requests, first, env.cycle, walks)
+    env.ready_fn = None
+
+    ahead = sorted(rule.ahead.items())
+    dut._log.info("%d rounds, %d tokens in %d cycles", rounds, tokens, env.cycle - start)
+    dut._log.info("normal responses out while a priority token had its turn: %s", dict(ahead))
+    dut._log.info("aborted tokens by place at completion: %s", dict(rule.places))
+    dut._log.info("picks between a normal and a priority token: %s", dict(picks))
+    dut._log.info("walk events: %s", dict(sorted(walks.items())))
+    dut._log.info("cycles of completions together: %s", dict(rule.together))
+    passed = Counter()
+    for (prio, other), count in rule.passed.items():
+        passed["same group" if prio == other else "other group"] += count
+    dut._log.info("ready normal tokens passed over by a priority token: %s", dict(passed))
+    pulses = [pressure.pulses_taken(channel) for channel in (0, 1)]
+    dut._log.info("beats taken on a single-cycle ready: R %d, B %d; long stalls with a "
+                  "response shown: R %d, B %d", pulses[0], pulses[1],
+                  pressure.long_stalls[0], pressure.long_stalls[1])
+    for failure in failures[:4]:
+        dut._log.error("%s", failure)
+    if failures:
+        raise ModelError(f"{len(failures)} priority tokens waited behind too many normal "
+                         f"ones. {failures[0]}")
+
+    for channel in "RB":
+        for place in ("at the head", "behind done tokens"):
+            check(rule.places[(channel, place)] > 0, f"no aborted token on {channel} {place}")
+    for name in ("priority with normal", "two or more priority", "four or more sources"):
+        check(rule.together[name] > 0, f"no cycle with {name} completions")
+    for channel in "RB":
+        for event in WALK_EVENTS:
+            check(walks[(channel, event)] > 0, f"{channel}: no {event}")
+    for channel in (0, 1):
+        check(pulses[channel] > 0, f"no beat taken on a single-cycle {'RB'[channel]} ready")
+        check(pressure.long_stalls[channel] > 0, f"no long {'RB'[channel]} stall with a "
+              f"response shown")
+    await env.check_local_pool()
+    return rule
+
+
+@cocotb.test()
+async def test_random_group_one(dut):
+    """Random rounds on IDs 0 to 15, all in one group of the pick."""
+    rule = await random_groups(dut, 91, list(range(16)), (8, 16), 9000)
+    check(rule.passed[(0, 0)] > 0, "no normal token of the group passed over")
+
+
+@cocotb.test()
+async def test_random_group_border(dut):
+    """Random rounds on IDs 14 to 17, two in each of two neighbouring groups."""
+    rule = await random_groups(dut, 92, [14, 15, 16, 17], (3, 4), 9000)
+    check(rule.passed[(0, 1)] > 0 and rule.passed[(1, 0)] > 0,
+          f"aborts did not pass over normal tokens of the other group both ways: "
+          f"{dict(rule.passed)}")
+
+
+@cocotb.test()
+async def test_random_group_wrap(dut):
+    """Random rounds on IDs 250 to 255 and 0, where the pick wraps from the top group."""
+    rule = await random_groups(dut, 93, [250, 251, 252, 253, 254, 255, 0], (6, 7), 9000)
+    check(rule.passed[(15, 0)] > 0 and rule.passed[(0, 15)] > 0,
+          f"aborts did not pass over normal tokens across the wrap both ways: "
+          f"{dict(rule.passed)}")
+
+
+@cocotb.test()
+async def test_random_group_all(dut):
+    """Random rounds on IDs drawn from all 256."""
+    rule = await random_groups(dut, 94, list(range(256)), (16, 40), 9000)
+    groups = {prio for prio, other in rule.passed if prio != other}
+    check(len(groups) >= 8, f"aborts passed over other groups from {len(groups)} groups only")
