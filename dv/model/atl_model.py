@@ -514,9 +514,9 @@ class RequesterModel:
         entry = self.dests[dest]
         entry.strikes = min(entry.strikes + 1, 15)
         if entry.state in (DestState.HEALTHY, DestState.SUSPECT):
-            if entry.strikes >= self.cfg.fail_threshold:
+            if self.cfg.fail_threshold and entry.strikes >= self.cfg.fail_threshold:
                 self.force_fail(dest, cycle)
-            elif entry.strikes >= self.cfg.suspect_threshold:
+            elif self.cfg.suspect_threshold and entry.strikes >= self.cfg.suspect_threshold:
                 entry.state = DestState.SUSPECT
 
     # End of test

@@ -3,7 +3,7 @@ from pathlib import Path
 
 import pytest
 
-from atl_defs import BURST_FIXED, BURST_WRAP, ErrCode, Header, MsgType, RspStatus, Verdict, message_beats
+from atl_defs import BURST_FIXED, BURST_WRAP, DestState, ErrCode, Header, MsgType, RspStatus, Verdict, message_beats
 from atl_model import Config, ModelError, RequesterModel, timeout_window
 
 PACKAGE = Path(__file__).resolve().parents[2] / "rtl" / "pkg" / "atl_pkg.sv"
@@ -213,6 +213,21 @@ def test_all_tags_quarantined():
     assert model.quarantined_count() == 512
     refused = model.accept(False, 1, 0x40_0000_0000, 0, cycle=6000)
     assert refused.local_codes == {ErrCode.TAGS_QUARANTINED}
+
+
+def test_zero_thresholds_are_never_reached():
+    model = make_model(fail_threshold=0, suspect_threshold=0)
+    for _ in range(20):
+        model.add_strike(0, 10)
+    assert model.dests[0].strikes == 15
+    assert model.dests[0].state == DestState.HEALTHY
+
+    model = make_model(fail_threshold=3, suspect_threshold=0)
+    model.add_strike(0, 10)
+    model.add_strike(0, 11)
+    assert model.dests[0].state == DestState.HEALTHY
+    model.add_strike(0, 12)
+    assert model.dests[0].state == DestState.FAILED
 
 
 def test_response_beats_must_fit():
