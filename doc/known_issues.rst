@@ -19,12 +19,14 @@ Missed targets and steps not run
 
    * - Item
      - State and reason
-   * - ``make pnr`` as one command
-     - Not run as one command. Its steps were run on one ``make synth`` run: every ``make layout_<build>_<unit>`` and ``make pnr_table``. The layout notes give the figures.
    * - Timing of the units alone in synthesis
      - Timed alone under the budgets of ``syn/unit_budgets.sdc``, the bridge build's completer misses by 5.2 ps before layout repair (``make synth``). Its layout meets the clock.
    * - Reduced-size layouts
-     - Not run on this RTL.
+     - Not run on this RTL, because every unit passes its layout at full size.
+   * - ``make model``
+     - Not run on this RTL, because the Murphi models do not read the RTL. The protocol models notes give their last runs (Protocol models, Sizes and results).
+   * - Time of ``.ci/run``
+     - 39 minutes (2,344 s) on an 8-core machine, against about half an hour. In that run ``idle_target`` took about 25 minutes, and the coverage model of each build about 22 minutes to compile.
 
 Weaknesses
 ----------
@@ -35,13 +37,13 @@ Weaknesses
    * - Item
      - Description
    * - Ideal-clock slack between runs
-     - The worst slack by ideal clocks in ``make synth`` moves with any change of the RTL, by up to a few hundred picoseconds, because every unit is built with the timing of its whole build and the sizing that synthesis leaves on large nets before repair changes with it. Two runs on the same RTL give the same netlist. A change in one unit therefore changes the netlist of every unit, and every unit must be laid out again. The completer's address add from ``cfg`` took 91 ps more in the last run of ``make synth`` than in the one before, although its RTL did not change.
+     - The worst slack by ideal clocks in ``make synth`` moves with any change of the RTL, by up to a few hundred picoseconds, because every unit is built with the timing of its whole build and the sizing that synthesis leaves on large nets before repair changes with it. Two runs on the same RTL give the same netlist. A change in one unit therefore changes the netlist of every unit, and every unit must be laid out again.
    * - Allocation held for a queued log record
      - When a tag whose error log record waits for its context goes back into the free list, the table offers no tag until that record has read its context. The wait is at most LOG_WAIT_LIMIT + 2 cycles per record, and while records wait under a steady stream of response headers the matcher takes 16 beats in 17 cycles.
    * - Free-tag count after a drain
      - TAG_COUNT's free count lags the release of a large drain by a few hundred cycles while the release queue pushes tags into the free list.
    * - Formal proofs of the reorder buffer and the completer
-     - ``rob_safety``, ``rob_progress`` and ``rob_returns`` are bounded at 11, 14 and 17 cycles and ``completer_drain`` at 10. ``rob_returns``, with 2 link tags and without the order properties, proves that every read slot comes back exactly two cycles after its R beat and every local token in the cycle after its response, never when it is not owed and never above capacity, and its covers (``rob_reach``) reach a link R beat, a slot return and its reuse, and a local token's return and reuse. The credit checks rely on the order, which ``rob_safety`` proves to 11 cycles only, where no link R beat is taken. abc pdr did not finish and k-induction failed its induction step for lack of invariants over the lists, the walk and the output queues. The harness uses IDs 1 and 2 only. That every reserved beat is eventually taken (so every slot is freed), that every completer slot is eventually freed, and that one ID cannot starve another in the reorder buffer are not proved.
+     - ``rob_safety``, ``rob_progress`` and ``rob_returns`` are bounded at 11, 14 and 17 cycles and ``completer_drain`` at 10. ``rob_returns``, with 2 link tags and without the order properties, proves that every read slot comes back exactly two cycles after its R beat and every local token in the cycle after its response, never when it is not owed and never above capacity, and its covers (``rob_reach``) reach a link R beat, a slot return and its reuse, and a local token's return and reuse. The credit checks rely on the order, which ``rob_safety`` proves to 11 cycles only, where no link R beat is taken. The proofs are bounded because an unbounded proof needs invariants over the lists, the walk and the output queues, and those are not written. The harness uses IDs 1 and 2 only. That every reserved beat is eventually taken (so every slot is freed), that every completer slot is eventually freed, and that one ID cannot starve another in the reorder buffer are not proved.
    * - Formal clock-gate checks
      - The gate proofs check, with the latch model of the gate, the write conditions that each harness names for its banks. A write path added to a bank must also be added to its harness, or a write with the gate shut would go unseen, and the proofs do not check that the right entry is written. The reorder buffer's R output queue and R output register are in no unit gate proof. The gated bank proof covers the queue's bank, and the register slice's unit test covers the register at its ports.
    * - Coverage scope
@@ -61,17 +63,19 @@ Weaknesses
    * - Table formal checker in the idle runs
      - The idle-toggle runs bind only the checkers named after a unit of the build, so ``atl_ort_formal_chk`` is not bound there.
    * - Clock gates of the register slice
-     - The slice's unit test checks its ports only. That the ``GATE_CLOCK`` setting really puts its data registers behind a gate is seen in the reorder buffer's gate proof and in ``make idle_target``, not in the unit test.
+     - The slice's unit test checks its ports only. That the ``GATE_CLOCK`` setting really puts its data registers behind a gate is checked by no test or proof, because the reorder buffer's gate proof leaves its R output register out.
    * - Known failures of a whole target
      - A listed row with an empty test covers every build of its make target. A target whose failures are all listed is not counted again when another of its builds ends without results, because the summary cannot tell which build failed the target.
    * - Read data slots and outstanding requests
      - Every read reserves one of 512 read data slots for each beat, so 512 requests can be outstanding only when they are 64 B reads. With 256 B reads the block holds 128, and every later request waits behind the one that finds too few slots (see the interface specification, Requests at AXI).
    * - Completer fault seen only in its unit test
      - Mutant m26 in the completer is caught by the completer's unit tests alone. No top-level test fails on it.
+   * - Waived mutant m15
+     - m15 survives its unit test and is waived. It changes only the reset value of ``clear_valid_q`` in the health manager, and the clear it causes in the first cycle after reset finds every destination already reset, with no strikes to clear and none to block. No equivalence proof was run, because eqy compares the next-state logic of matched registers, and a reset value differs there.
    * - Register slice with skid entry and clock gate
      - With both SKID and GATE_CLOCK set, the slice's port register and skid entry share one clock gate. No instance and no unit test build uses that setting, so it is not tested.
    * - Port clock latency across corners
-     - The layout's virtual port clock takes one latency from the soonest arrival of the unit's clock tree at the fast corner to the latest at the slow one, because the stock flow times both corners in one mode and ignored separate min and max latencies. Every output fed from flops therefore needs 100 to 200 ps of hold padding at the fast corner, and every input registered at its pin up to the unit's own tree delay at the slow corner less the soonest arrival (some 250 ps in the reorder buffer), which its side of the crossing must leave room for.
+     - The layout's virtual port clock takes one latency from the soonest arrival of the unit's clock tree at the fast corner to the latest at the slow one, because the stock flow times both corners in one mode, and the timer applies separate min and max latencies by early and late arrival alone. Every output fed from flops therefore needs hold padding at the fast corner, and every input registered at its pin needs up to the unit's own tree delay at the slow corner less the soonest arrival. The side of the crossing with the flops must leave room for that padding (Layout, Port clock latency).
    * - Reorder buffer busy term
      - ``pwr.rob_busy`` leaves out the two-cycle delay line of returned read slots and the local token return flops. A return in flight therefore does not hold off ``lp_req``. It reaches the ingress within two cycles, far below any IDLE_CYCLES that lets a request finish, and nothing is allocated while ``lp_req`` is high anyway.
    * - Assertions that start in reset
@@ -85,7 +89,7 @@ Weaknesses
    * - Reference model and the allocation cycle
      - The reference model judges a request against its destination's state when the request arrives, not in its allocation cycle. The tests that place a state change within a few cycles of a request (``test_fail_sweep``, ``test_power_returns``, ``test_storm``) work out the allocation cycle from the cycle counts of the interface specification themselves.
    * - Late slot return in the reorder buffer's unit test
-     - A slot returned one cycle late (a release delay of 3 on a copy of the RTL) passes the model checks of all 36 unit tests of the reorder buffer. It is caught by the checker property ``a_rsv``, which fails the unit run, by ``rob_returns`` and by ``test_credits``.
+     - A slot returned one cycle late (a release delay of 3 on a copy of the RTL) passes the model checks of all 40 unit tests of the reorder buffer. It is caught by the checker property ``a_rsv``, which fails the unit run, by ``rob_returns`` and by ``test_credits``.
    * - Order of local tokens under a timing fault
      - ``test_local_token_goes_to_the_oldest`` checks which waiting request takes a returned token, not when. A token returned a cycle early or late passes it, and is caught by the exact waits of ``test_local_tokens_at_the_edge`` and by ``atl_credit_chk``.
    * - Latencies without a number in the specification
@@ -99,8 +103,10 @@ Weaknesses
    * - Power monitor and a reset in the bridge environment
      - The bridge environment clears the power monitor's state before the reset edge, so a reset while ``lp_req`` and ``lp_ack`` are both high would be reported as a handshake fault. No test resets there.
    * - Low-power margins in the return test
-     - ``test_power_returns`` still allows 40 cycles for the rise of ``lp_req`` and 16 for its fall after the link leaves low power, where the interface specification now gives exact counts, which ``test_power`` checks.
+     - ``test_power_returns`` allows 40 cycles for the rise of ``lp_req`` and 16 for its fall after the link leaves low power, although the interface specification gives exact counts for both. ``test_power`` checks those counts.
    * - Drain answers of several beats
      - That a drain answer of more than one beat is dropped as malformed and releases nothing is checked by the link's unit test of broken framing only on the beat count the link passes on. No test sends such an answer at the top level.
+   * - Verible formatting of the RTL
+     - 30 of the 76 RTL files differ from the output of ``verible-verilog-format`` with its default options, in 423 lines of alignment and line breaks, mostly in the checkers and interfaces. No make target runs the formatter, so nothing keeps the files formatted.
    * - Mutant runs that fail by an assertion alone
-     - The mutant runner judges a run by the failed test cases in its results. A run in which only a bound checker's assertion fails, and every test passes, is reported as not built, and one in which an assertion fails every cycle can slow the simulator past the time limit and is reported as timed out. No row of either table ends so today, but a row judged so would leave the table instead of counting as killed.
+     - The mutant runner judges a run by the failed test cases in its results. A run in which only a bound checker's assertion fails, and every test passes, is reported as not built, and one in which an assertion fails every cycle can slow the simulator past the time limit and is reported as timed out. No row of either table ends so in ``make mutants`` on this RTL, but a row judged so would leave the table instead of counting as killed.

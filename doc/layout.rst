@@ -90,8 +90,8 @@ largest output delay of its rows. The reasons are these.
    ``padding`` | one side has flops at the port and must also hold the hold padding that repair adds at them (``inb.hdr`` from the link interface to the completer gets 25%, and the completion codes into the reorder buffer get 75%, which leaves the buffer 750 ps)
 
 The shares start from the splits of synthesis (Synthesis and timing, Port
-budgets of the units), rounded, and the padding shares come from the
-layouts that missed hold on them.
+budgets of the units), rounded. A padding share also leaves the side with
+the flops room for the hold buffers that repair adds there.
 
 Port clock latency
 ~~~~~~~~~~~~~~~~~~
@@ -108,14 +108,21 @@ arrival alone, and setup at an output still takes the soonest arrival.
 
 The spread therefore stays, and hold repair must cover it. A flop that feeds
 an output needs about the spread less its clock-to-output delay as padding
-at the fast corner (100 ps to 200 ps), and the hold buffers that make it up
-are about 2.5 times slower at the slow corner, where they count against
-setup. That is why an output fed from flops needs a larger share than its
-logic alone would ask for. An input that a unit registers at its pin needs
-padding too, about its own tree's arrival at the slow corner less the port
-clock's soonest arrival (some 250 ps at the slow corner in the reorder
-buffer), and that padding counts against setup at the fast corner, where
-the port clock's latest arrival launches the input.
+at the fast corner, and the hold buffers that make it up are about 2.5 times
+slower at the slow corner, where they count against setup. That is why an
+output fed from flops needs a larger share than its logic alone would ask
+for. In the layouts of ``make pnr``, the hold buffers on the fastest path
+from such a flop to its output add a median of 76 ps to 150 ps at the fast
+corner in most units. The response matcher and the registers, whose clock
+trees are the shortest, need at most about 30 ps. The reorder buffer, whose
+tree is the deepest, needs a median of 222 ps in the bridge build and 241 ps
+in the requester build, and up to 283 ps on its AXI read data.
+
+An input that a unit registers at its pin needs padding too, about its own
+tree's arrival at the slow corner less the port clock's soonest arrival
+(some 250 ps at the slow corner in the reorder buffer), and that padding
+counts against setup at the fast corner, where the port clock's latest
+arrival launches the input.
 
 The constraint file has one timing exception. A path straight through a
 unit, from an input to an output, is checked against the period less its
@@ -152,8 +159,8 @@ All units run the stock flow for ASAP7 with the settings below. A setting
    ``PLACE_DENSITY``, ``CELL_PAD_IN_SITES_GLOBAL_PLACEMENT`` | 0.60, 0.50 for ``atl_rob``, ``atl_ort`` and ``atl_ingress``, 1 site | Lower density where the macros crowd the routing, and one site of padding to spread the small cells of wide selects.
    ``GLOBAL_PLACEMENT_ARGS`` | ``-routability_target_rc_metric 0.7 -routability_max_inflation_ratio 5`` | Swells the cells of crowded areas until the busiest 1% of the routing grid is at 70% of its capacity.
    ``POST_CTS_TCL``, ``HOLD_BUFFER_PERCENT`` | ``syn/pnr/hold.tcl``, 60%, 100% for ``atl_ingress`` | Hold repair after the clock tree may add buffers up to this share of the cells.
-   ``HOLD_SLACK_MARGIN`` | 0, 20 ps for ``atl_ort``, ``atl_link``, ``atl_rob``, ``atl_ingress`` and ``atl_health``, 60 ps for ``atl_completer`` | Without it, these units missed hold by a few picoseconds after routing. The completer's ``cpl_data`` outputs take the most padding, and routing moves the port clock's latest arrival on by some 17 ps after repair.
-   ``SETUP_SLACK_MARGIN`` | 0, 20 ps for ``atl_completer`` and ``atl_link`` | Without it, both missed setup by under 3 ps on a path straight through the unit.
+   ``HOLD_SLACK_MARGIN`` | 0, 20 ps for ``atl_ort``, ``atl_link``, ``atl_rob``, ``atl_ingress`` and ``atl_health``, 60 ps for ``atl_completer`` | Routing after repair takes a few picoseconds of hold back from these units. The completer's ``cpl_data`` outputs take the most padding, and routing moves the port clock's latest arrival on by some 17 ps after repair.
+   ``SETUP_SLACK_MARGIN`` | 0, 20 ps for ``atl_completer`` and ``atl_link`` | Routing leaves a path straight through each of these units a few picoseconds short of setup unless repair aims past zero.
    ``POST_FINAL_REPORT_TCL`` | ``syn/pnr/signoff.tcl`` | Writes the sign-off reports.
 
 Macro pins
@@ -165,7 +172,7 @@ of that column free of rows, so free of rails and of the vias from the rails
 up to the M5 straps, for the wires out of the pins. Two hooks then keep the
 router clear of the pins. ``macro_grid.tcl`` moves each macro by at most
 half a track so that an M5 track lies 1 nm inside the edge of its pin
-column, because at other offsets the router left two violations at each
+column, because at other offsets the router leaves two violations at each
 supply stub next to a connected pin. ``macro_pins.tcl`` puts an M5 blockage
 as wide as a supply strap (0.12 um) over the pin column of each macro that
 no strap already covers. Where a free M5 track crosses a pin column, the
@@ -189,15 +196,14 @@ carries on with the buffers placed so far and the sign-off reports decide.
 Results
 -------
 
-The figures come from the layouts of each unit on the netlists of one
-``make synth`` run, each laid out with ``make layout_<build>_<unit>`` and
-read with ``make pnr_table``. ``make pnr`` itself was not run as one
-command. Slacks are the worst end at each corner after extraction, in ps.
+The figures come from one run of ``make pnr`` on a fresh clone, which
+synthesized both builds and laid out every unit on those netlists. Slacks
+are the worst end at each corner after extraction, in ps.
 All 17 layouts pass at full size with the configuration and the constraint
 file as they stand. The crossing check passed in both builds, on 8,175
 crossings of the requester build and 9,899 of the bridge build.
 
-.. csv-table:: Unit layouts at full size (``make layout_<build>_<unit>``, ``make pnr_table``)
+.. csv-table:: Unit layouts at full size (``make pnr``)
    :header: Unit, Build, Cells, Macros, Core (um²), Setup WC, Hold WC, Setup BC, Hold BC, DRC, Unrouted, Result
    :delim: |
 
@@ -221,8 +227,8 @@ crossings of the requester build and 9,899 of the bridge build.
 
 The reduced-size targets (``make synth_reduced_<build>_<unit>``, ``make
 layout_reduced_<build>_<unit>``, ``make equiv_reduced_<build>_<unit>``) stay
-for a unit that cannot be laid out at full size. They were not run on this
-RTL.
+for a unit that cannot be laid out at full size. Every unit passes at full
+size, so they were not run on this RTL.
 
 Routed netlist checks
 ---------------------

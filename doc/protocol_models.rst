@@ -39,7 +39,7 @@ The timeout engine follows atl_timeout stage by stage. Allocation fills the writ
 
 A timer entry is either due or not, and the environment makes the entry of a live request due at any time after it is written. The RAM keeps the entry of a tag that is no longer live, and we take that entry as due, because its 6-bit age wraps and it looks due for half of every 64 epochs. A new request is therefore always judged against a due entry unless the write register's bypasses hide it.
 
-Each channel has the ID's head and tail pointers, the next-pointer RAM (one read and one write port, the read registered and returning old data on a same-cycle write), the done and error flops, a ready queue and a priority ready queue, and the return engine. The engine walks the list: on the accepted beat of its token, the next-pointer RAM output becomes the head and the engine's next token, and done is checked on that registered token in the next cycle. Done-while-head and head-while-done are evaluated in one place with the cycle's done writes forwarded.
+Each channel has the ID's head and tail pointers, the next-pointer RAM (one read and one write port, the read registered and returning old data on a same-cycle write), the done and error flops, a ready queue and a priority ready queue, and the return engine. The engine walks the list: on the accepted beat of its token, the next-pointer RAM output becomes the head and the engine's next token, and done is checked on that registered token in the next cycle. Done-while-head and head-while-done are evaluated in one place with the cycle's done writes forwarded. The RTL has one ready queue per engine instead, into which the arbiter moves IDs with aborted tokens first (design description, section Reorder buffer). With one ID per channel, as here, at most one ID waits to be returned at a time, so the two give the same order.
 
 A tag is sent again only once the response of its previous request has arrived, so the generation never decides a claim in this model. We therefore keep a single generation value and check instead that a response at the remote node always belongs to an OUTSTANDING or QUARANTINED tag.
 

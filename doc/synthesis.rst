@@ -223,8 +223,9 @@ parameters. ``make layout_reduced_<build>_<unit>`` lays that netlist out, and
 ``REDUCED_NETLIST``, equal to the reference. For example, the routed reorder
 buffer of the bridge build at reduced size is checked with ``make
 equiv_reduced_bridge_atl_rob
-REDUCED_NETLIST=build/pnr/bridge/atl_rob_reduced/atl_rob.v``. The layout
-notes give the figures of the reduced-size units (Layout, Results).
+REDUCED_NETLIST=build/pnr/bridge/atl_rob_reduced/atl_rob.v``. Every unit
+passes its layout at full size, so these targets were not run on this RTL
+(Layout, Results).
 
 Equivalence and netlist simulation
 ----------------------------------

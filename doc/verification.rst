@@ -501,6 +501,16 @@ A few things are left to other tests. The judge does not check the turns that th
 
 On the simulator in ``tools/`` at SEED 1 the three storms take about a minute on the requester build and a minute and a quarter on the bridge build. Each prints one line with its requests, cycles, commands, drains, codes and edge decisions, such as ``storm 1 (seed 1001): 3000 requests in 12323 cycles, 6 FORCE_FAIL, 7 START_DRAIN (6 answered, 1 timed out), ...``.
 
+Return order on clustered IDs
+-----------------------------
+
+``make test_return_order`` and ``make test_return_order_bridge`` run ``dv/tb/test_return_order.py`` on the two builds. They aim at the reorder buffer's return order where the storms are thin: many requests open at once on IDs in one group of 16 and its neighbours (IDs 12 to 33, 240 to 255 with 0 and 1, and 126 to 129), aborts that become due while answered reads wait on the same and on other IDs, and RREADY and BREADY low about two cycles in three, in stretches of up to 400 cycles.
+
+* ``test_timeouts_and_failure_among_answered`` sends about 2,000 reads, writes and local completions. Four percent of the remote responses are held, so their requests time out, and some of them come back near T or late. One destination goes silent behind 300 cycles of withheld VC 0 credit, is failed by FORCE_FAIL while its late responses return, and is drained back into service.
+* ``test_abort_storm_in_one_group`` withholds VC 0 credit for T + 1,200 cycles, so the requests waiting on the clustered IDs time out as NOT_SENT in bulk, while reads sent just before are answered shortly before T and R and B are held low for 500 cycles. A FORCE_FAIL lands in the middle of it.
+
+The model checks every completion for its ID's order, exactly once, its code, its response and its beats and data. The bounds of T to 1.25T after issue and of 1,500 cycles after a failure are each stretched by the cycles in which the channel's ready was low, because a master that holds ready low delays its completions by as long. Each test fails unless it made enough aborts on each set of IDs, held enough requests open at once on them and kept ready low at least half the time. The health thresholds are 0, so no destination fails by strikes. Both targets take under a minute each on the simulator in ``tools/`` at SEED 1.
+
 Read slots and local tokens
 ---------------------------
 
@@ -687,6 +697,8 @@ The testbenches of the ingress, the reorder buffer, the link interface and the c
    * - health manager
      - ``test_lookup_every_change``, ``test_lookup_one_update``, ``test_lookup_reset``
      - every kind of state change with the destination on all four lookups and with the lookups moving every cycle, a command, both strike ports and a clear in one update, and the answers through a reset
+
+The reorder buffer's bench (``make test_unit_rob``) has 40 tests, all checked against its model in ``dv/unit/rob/rob_model.py``. Seven directed tests aim at cycles in which the walk changes an ID's state late: a walk stop in the cycle that another ID of its group of 16 becomes ready (``test_walk_stop_group_completion_read`` and ``_write``), the take of an ID's last aborted token with tokens ready behind it and aborts on other IDs (``test_last_abort_taken_read`` and ``_write``), an abort that completes in the cycle the aborted token ahead of it is taken (``test_abort_at_take_read`` and ``_write``), and reads and writes on shared IDs with aborts on both channels (``test_both_channels_shared_ids``). Four seeded random tests append several tokens per ID on clustered IDs, complete them from all five sources, often in one cycle, and drive R and B ready in random runs, long stalls and single-cycle pulses. They use IDs 0 to 15, all in one group (``test_random_group_one``), IDs 14 to 17 across a group border (``test_random_group_border``), IDs 250 to 255 and 0, where the pick wraps (``test_random_group_wrap``), and all 256 IDs (``test_random_group_all``). Besides the model, they check the pick order at the list ports and that at most 14 normal responses leave on a channel once a token served with priority has its turn. Each of these eleven tests fails if it never reached the case it aims at.
 
 Unit tests of the shared modules
 --------------------------------

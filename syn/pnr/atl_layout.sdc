@@ -47,20 +47,15 @@ set block_ports {
 #   padding   one side has flops right at the port, and that side must also
 #             hold the padding that hold repair adds at them, because
 #             clk_ports spans both corners. Behind a driver's flops that is
-#             some 200 ps at the slow corner in the bridge build's completer
-#             and link interface, which 15% of the period did not leave room
-#             for, and 60 to 110 ps at the fast corner behind the table's tag
-#             state, the health manager's lookup answers and the ingress's
-#             send tag. In front of the reorder buffer's completion code
-#             registers, whose clock arrives some 230 ps after the port
-#             clock's soonest edge at the slow corner, it is some 250 ps at
-#             the slow corner, and 15% of the period left those paths too
-#             little setup room at the fast corner to take it.
+#             about the latency spread less the clock-to-output delay, and in
+#             front of a receiver's flops about the receiver's own tree delay
+#             at the slow corner less the port clock's soonest arrival.
 # The shares fit the crossings of both builds as make synth times them, in
 # steps of 5% where they can, and leave every path through a unit at least
-# its own delay between the unit's input and output delays. The padding
-# shares, and req_data.ready that pays for the completer's, come from the
-# layouts that missed hold on them.
+# its own delay between the unit's input and output delays. A padding share
+# leaves the side with the flops room for the hold buffers that repair adds
+# there, and so does the share of req_data.ready, which pays for the
+# completer's.
 set uneven_splits {
   {atl_completer cpl_data.beats_m1      atl_link      cpl_data.beats_m1      20 padding}
   {atl_completer cpl_data.sop           atl_link      cpl_data.sop           20 padding}
@@ -207,7 +202,7 @@ dict for {port delay} $output_delays {
   set_output_delay -max $delay -clock clk_ports [get_ports $port]
 }
 
-# Min delays, 0 everywhere: a neighbour flop may sit right at the pin
+# Min delays of 0, because a neighbour's flop may sit right at the pin
 set_input_delay -min 0 -clock clk_ports $inputs
 set_output_delay -min 0 -clock clk_ports $outputs
 

@@ -1,7 +1,8 @@
 # Ashtabula-TL layout on ASAP7, one unit at a time
 #
-# The layout targets give DESIGN_NAME (the unit's module), DESIGN_NICKNAME
-# (the build) and SYNTH_NETLIST_FILES (the unit's netlist) on the command line.
+# The layout targets give DESIGN_NAME and DESIGN_NICKNAME (the unit's module),
+# PNR_BUILD (the build) and SYNTH_NETLIST_FILES (the unit's netlist) on the
+# command line.
 
 PNR_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
 
@@ -32,9 +33,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # then X_<unit>, and the default below otherwise. PNR_BUILD names the build.
 unit_setting = $(if $(filter undefined,$(origin $(1)_$(DESIGN_NAME)_$(PNR_BUILD))),$(if $(filter undefined,$(origin $(1)_$(DESIGN_NAME))),$(2),$($(1)_$(DESIGN_NAME))),$($(1)_$(DESIGN_NAME)_$(PNR_BUILD)))
 
-# Units with many macros get a sparser core and a lower density: the table
-# found its rows too full for some 600 hold fixes at 40%, and the macro units
-# left the router congested around the macros at the stock density.
+# Units with many macros get a sparser core and a lower density, which leaves
+# the rows room for hold buffers and the router room around the macros.
 CORE_UTILIZATION_atl_ort = 30
 CORE_UTILIZATION_atl_ingress = 30
 CORE_UTILIZATION_atl_rob = 35
@@ -42,11 +42,9 @@ PLACE_DENSITY_atl_ingress = 0.50
 PLACE_DENSITY_atl_ort = 0.50
 PLACE_DENSITY_atl_rob = 0.50
 
-# The link interface has over 6,500 ports. On M4 and M5 alone, at every
-# second track, they asked for a die of some 160 um a side at 12%, whose
-# clock tree then spread so far that hold repair at the ports took over
-# 26,000 buffers. With pins on M6 and M7 as well the die is sized by its
-# cells again.
+# The link interface has over 6,500 ports. Its pins also go on M6 and M7,
+# because on M4 and M5 alone they would size the die, and the wider clock
+# tree would need far more hold buffers at the ports.
 CORE_UTILIZATION_atl_link = 30
 IO_PLACER_H_atl_link = M4 M6
 IO_PLACER_V_atl_link = M5 M7
@@ -67,16 +65,15 @@ export MACRO_PLACE_HALO = $(call unit_setting,MACRO_PLACE_HALO,10 4)
 export MACRO_ROWS_HALO_X = $(call unit_setting,MACRO_ROWS_HALO_X,10)
 export POST_MACRO_PLACE_TCL = $(PNR_DIR)macro_grid.tcl
 
-# The clock pin is placed at the middle of the top edge. Left to the pin
-# placer it landed near a corner of the completer, whose tree then grew by
-# some 100 ps, and the port clock's latency spread with it.
+# The clock pin is placed at the middle of the top edge. The pin placer can
+# put it near a corner, and the deeper tree from there widens the port
+# clock's latency spread.
 export IO_CONSTRAINTS = $(call unit_setting,IO_CONSTRAINTS,$(PNR_DIR)clock_pin.tcl)
 
-# The router left violations at the pin columns of mirrored macros in the
-# ingress, the reorder buffer and the completer, and a few between the vias
-# of neighbouring pins on the other side in the reorder buffer. Every pin
-# column gets an M5 fence before routing (see macro_pins.tcl), and a unit
-# can take MACRO_PIN_FENCE_<unit> = mirrored to fence the mirrored ones only.
+# Every pin column gets an M5 fence before routing (see macro_pins.tcl),
+# because the router leaves violations at the pin columns of mirrored macros
+# and between the vias of neighbouring pins. A unit can take
+# MACRO_PIN_FENCE_<unit> = mirrored to fence the mirrored ones only.
 export PRE_GLOBAL_ROUTE_TCL = $(PNR_DIR)macro_pins.tcl
 export MACRO_PIN_FENCE = $(call unit_setting,MACRO_PIN_FENCE,all)
 
@@ -87,43 +84,29 @@ export GLOBAL_PLACEMENT_ARGS = $(call unit_setting,GLOBAL_PLACEMENT_ARGS,-routab
 
 # Clock tree and sign-off
 #
-# The table met hold at the fast corner by 1.8 ps too little on its
-# tagstate outputs with no margin, and passes with repair aiming 20 ps past.
+# Routing after repair takes a few picoseconds of hold back from these units,
+# so hold repair aims 20 ps past zero. The completer's cpl_data outputs take
+# the most padding, and routing also moves the port clock's latest arrival on
+# after repair, so it gets 60 ps.
 HOLD_SLACK_MARGIN_atl_ort = 20
-
-# The bridge build's link interface lost 4.8 ps of hold after routing on
-# inb.data, an even crossing, and passed with the same 20 ps.
 HOLD_SLACK_MARGIN_atl_link = 20
-
-# The reorder buffer missed hold by 1 to 3 ps at the slow corner, at a macro's
-# write data and at a completion code register, with no margin.
 HOLD_SLACK_MARGIN_atl_rob = 20
-
-# The completer's cpl_data outputs take the most hold padding at the fast
-# corner, and routing moves the port clock's latest arrival on by some 17 ps
-# after repair, so repair aims 60 ps past there.
 HOLD_SLACK_MARGIN_atl_completer = 60
-
-# The health manager lost 0.9 ps of hold at the fast corner after routing
-# on lookup3.state, with no margin.
 HOLD_SLACK_MARGIN_atl_health = 20
-
-# The ingress lost 9 ps of hold at the fast corner between repair after the
-# clock tree and the routed layout, on hl_tx.dest.
 HOLD_SLACK_MARGIN_atl_ingress = 20
 export HOLD_SLACK_MARGIN = $(call unit_setting,HOLD_SLACK_MARGIN,0)
 
-# The completer missed setup by 0.6 ps on a path through it to inb.ready,
-# and the bridge build's link interface by 2.1 ps on one to cpl_data.ready,
-# so repair aims 20 ps past on their paths.
+# Routing leaves a path straight through the completer (to inb.ready) and
+# the link interface (to cpl_data.ready) a few picoseconds short of setup
+# unless repair aims 20 ps past zero.
 SETUP_SLACK_MARGIN_atl_completer = 20
 SETUP_SLACK_MARGIN_atl_link = 20
 export SETUP_SLACK_MARGIN = $(call unit_setting,SETUP_SLACK_MARGIN,0)
 export POST_CTS_TCL = $(PNR_DIR)hold.tcl
 
 # Hold repair after the clock tree may add buffers up to this share of the
-# cells. The ingress, small beside its 2,800 ports, stopped at 60% with
-# 17 ps of hold missing at the fast corner.
+# cells. The ingress is small beside its 2,800 ports, so it may add as many
+# buffers as it has cells.
 HOLD_BUFFER_PERCENT_atl_ingress = 100
 export HOLD_BUFFER_PERCENT = $(call unit_setting,HOLD_BUFFER_PERCENT,60)
 export POST_FINAL_REPORT_TCL = $(PNR_DIR)signoff.tcl
