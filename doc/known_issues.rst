@@ -23,8 +23,6 @@ Missed targets and steps not run
      - Timed alone under the budgets of ``syn/unit_budgets.sdc``, the bridge build's completer misses by 5.2 ps before layout repair (``make synth``). Its layout meets the clock.
    * - Reduced-size layouts
      - Not run on this RTL, because every unit passes its layout at full size.
-   * - ``make model``
-     - Not run on this RTL, because the Murphi models do not read the RTL. The protocol models notes give their last runs (Protocol models, Sizes and results).
    * - Time of ``.ci/run``
      - 39 minutes (2,344 s) on an 8-core machine, against about half an hour. In that run ``idle_target`` took about 25 minutes, and the coverage model of each build about 22 minutes to compile.
 

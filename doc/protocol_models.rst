@@ -62,7 +62,7 @@ The return flops have no flag, because we found no hazard in their timing. Outsi
 Sizes and results
 -----------------
 
-In the message model, generations are counted modulo 2, so a tag's generation wraps on its second allocation. The table gives the runs of ``make model`` that must pass, with the numbers from our last runs on a shared, busy machine. The message rows come from a run on every hardware thread, in which the whole target took 9.5 minutes including the counterexample runs. The pipeline rows come from a later run with two threads per verifier (``MODEL_THREADS=2``), in which the whole target took 12.5 minutes.
+In the message model, generations are counted modulo 2, so a tag's generation wraps on its second allocation. The table gives the runs of ``make model`` that must pass, with the numbers of one run of the whole target on every hardware thread of an 8-core machine that other jobs shared. That run took 12.8 minutes including the counterexample runs, and every run ended as expected.
 
 .. list-table::
    :header-rows: 1
@@ -74,35 +74,35 @@ In the message model, generations are counted modulo 2, so a tag's generation wr
    * - messages
      - 2 tags, 2 local tokens, 1 ID, 1 destination, 4 AXI requests, 1 failure, 2 drains, 1 duplicate, 1 silent request, no reset
      - 2,627,767
-     - 36 s
+     - 13 s
    * - messages_two_ids
      - as above with 2 IDs and 3 requests
      - 5,655,479
-     - 83 s
+     - 35 s
    * - messages_sessions
      - 3 requests, 2 resets, 2 session values, 1 drain, no duplicate or silent request
      - 1,636,176
-     - 22 s
+     - 10 s
    * - pipeline
      - 2 tags, 1 local token, 2 read slots returned one cycle late, 1 ID, 1 destination, reads only, every input sequence
      - 504,582
-     - 89 s
+     - 54 s
    * - pipeline_dests
      - as above with a second destination that stays HEALTHY, and no timeouts
      - 502,779
-     - 85 s
+     - 56 s
    * - pipeline_credits
      - 2 local tokens, 2 read slots returned two cycles late, 2 destinations, no timeouts and no drains
      - 387,172
-     - 65 s
+     - 54 s
    * - pipeline_writes
      - reads and writes, both lanes and both engines, first 15 cycles after reset, one thread
      - 395,747
-     - 130 s
+     - 181 s
    * - pipeline_credits_writes
      - 2 local tokens, 2 read slots returned two cycles late, 1 destination, reads and writes, no timeouts and no drains, first 14 cycles after reset, one thread
      - 271,769
-     - 64 s
+     - 96 s
 
 What the models leave out:
 
