@@ -95,7 +95,7 @@ Assumptions
    * - The timer aborts each open request 6 cycles after allocation (progress task only)
      - This stands in for the timeout bound, which the timer provides. At most one tag reaches that age in a cycle, so the assumption can always be met.
    * - Clock gates pass the clock through (``dv/formal/atl_clock_gate_ungated.sv``)
-     - Every register behind a gate in the table has its own enable, so the gate changes power only. The solver needs one global clock, and the latch model under ``multiclock on`` did not finish in 15 minutes.
+     - Every register behind a gate in the table has its own enable, so the gate changes power only. The solver needs one global clock, and the gate proofs check the enables with the latch model under ``multiclock on`` instead (Clock gate enables).
 
 Results
 ~~~~~~~
@@ -112,7 +112,7 @@ Both tasks are unbounded proofs by k-induction (``smtbmc`` with Bitwuzla, induct
    * - ``ort_progress``
      - all, with the timer assumption
 
-We tried ``abc pdr`` first. It left most properties undecided after several minutes, because it has to find the free-list invariants by itself.
+``abc pdr`` is not used here, because it has to find the free-list invariants by itself and leaves most properties undecided after several minutes.
 
 In simulation, the checker ran with the table's unit tests at 8 and 64 tags under Verilator, and every test passed. The simulator in ``tools/`` elaborates the requester build with the checker bound.
 
@@ -139,7 +139,7 @@ Each property can fail. We applied one-line faults to a copy of the RTL and ran 
    * - Return done releases a tag whose link is not FREE
      - ``a_alloc_unused``, ``a_alloc_done``, ``a_listed_unused``, ``a_release_once``
      - 10, 11, 5, 5
-   * - Abort lanes no longer see a same-cycle response
+   * - Abort lanes ignore a same-cycle response
      - ``a_release_distinct``
      - 4
    * - Release set not cleared on push
@@ -151,7 +151,7 @@ Each property can fail. We applied one-line faults to a copy of the RTL and ran 
    * - Head token given the local-token bit
      - ``a_cpl_link_token``
      - 3
-   * - Lane 1 no longer sees lane 0
+   * - Lane 1 ignores lane 0
      - ``a_cpl_distinct``
      - 3
    * - Abort accepted in any state but FREE
@@ -227,9 +227,9 @@ We do not copy the lists. The model gives every append the next sequence number 
    * - ``a_take_done``
      - Every token that an engine takes has completed in the model (safety task only).
 
-The last three properties look inside the lists. An ID whose ready bit is set too early pushes its head into the ready queue before it is done. The walk loads a popped token as sure and never stops on it, so it waits on that token for good. The order properties see this only once a completed token of another ID has waited behind it, which is past the depth we can reach. The ready bit itself is wrong three cycles after the completion that set it, so ``a_ready_head_done`` finds such a fault early. It compares the ready set with the shadow's head, not with the lists' own pointers. The output registers put the first R and B responses one cycle later, so a walk that takes a token before it is done no longer reaches the order properties within the safety depth. ``a_take_done`` catches it at the take itself.
+The last three properties look inside the lists. An ID whose ready bit is set too early pushes its head into the ready queue before it is done. The walk loads a popped token as sure and never stops on it, so it waits on that token for good. The order properties see this only once a completed token of another ID has waited behind it, which is past the depth we can reach. The ready bit itself is wrong three cycles after the completion that set it, so ``a_ready_head_done`` finds such a fault early. It compares the ready set with the shadow's head, not with the lists' own pointers. Because of the output registers, a walk that takes a token before it is done does not reach the order properties within the safety depth, and ``a_take_done`` catches it at the take itself.
 
-Aborted tokens are returned ahead of others through the priority ready queue. Completions from the abort lanes carry priority, so ``a_r_order`` and ``a_b_order`` also cover the priority return.
+Each engine has one ready queue, and the arbiter moves IDs with aborted tokens into it first. Completions from the abort lanes carry priority, so ``a_r_order`` and ``a_b_order`` also cover the priority return.
 
 The neighbour rules are assumptions here and assertions in the checker (``a_append_free``, ``a_append_reserve``, ``a_completion_rule``, ``a_beat_rule``). The checker accepts read beats in any order, and the harness sends them in order.
 
@@ -254,7 +254,7 @@ Credit returns
 
 The ingress keeps its own count of free read slots and a free bit per local token, and fills both only from the buffer's return ports. The harness keeps them in the same way, and beside them, from the shadow alone, the slots still owed (beats reserved and not yet taken on R, and beats taken in the last two cycles) and the local tokens whose response left AXI in the last cycle. A slot is due two cycles after its R beat was taken, because it passes through the slot free-list RAM first. A local token is due in the cycle after its last R beat or its B was taken, on the lane of its channel.
 
-The first R beat of a link read is taken at step 13 at the earliest, so neither ``rob_safety`` (11 cycles) nor ``rob_progress`` (14 cycles) sees a slot come back. The task ``rob_returns`` checks the credit properties to 17 cycles. It builds the safety task's harness with link tags 0 and 1 only, and keeps reset, ``port_en`` and all five completion sources free. It leaves out the order, content and list properties. The credit properties still lean on the order, because the shadow takes the token on R to be the one that the order says comes next, and ``rob_safety`` proves that order to 11 cycles only. With 4 link tags, step 15 alone took 12 minutes. With the order properties, step 14 took seven times as long as without them.
+The first R beat of a link read is taken at step 13 at the earliest, so neither ``rob_safety`` (11 cycles) nor ``rob_progress`` (14 cycles) sees a slot come back. The task ``rob_returns`` checks the credit properties to 17 cycles. It builds the safety task's harness with link tags 0 and 1 only, and keeps reset, ``port_en`` and all five completion sources free. It leaves out the order, content and list properties. Both keep the task short. With 4 link tags, step 15 does not finish within 8 minutes. With the order properties, step 14 alone takes 116 s instead of 5 s, and step 15 does not finish within 7 minutes. The credit properties still lean on the order, because the shadow takes the token on R to be the one that the order says comes next, and ``rob_safety`` proves that order to 11 cycles only.
 
 The task ``rob_reach`` runs the same harness to the same depth in cover mode (``smtbmc`` with Yices) and fails unless every cover below is reached. Depth 17 (steps 0 to 16) is the least that reaches them all.
 
@@ -283,7 +283,7 @@ The task ``rob_reach`` runs the same harness to the same depth in cover mode (``
      - A read reserves a slot that has come back (the slots reserved since reset pass 4)
      - 16
 
-Each credit property can fail. We applied one-line faults to a copy of ``atl_rob`` and ran ``rob_returns`` on it. Where another property failed first, we also ran the copy with the capacity properties alone. The step is the last cycle of the counterexample, counted from 0. With one local token the index plus one names a token that does not exist, so we also ran that fault with the harness at 16 tags (two local tokens), where it names the other one. The unchanged RTL at 16 tags passed the same task to 14 cycles.
+Each credit property can fail. We applied one-line faults to copies of ``atl_rob`` and ran ``rob_returns`` on each, all on this RTL. Where another property failed first, the copy was also run with the capacity properties alone. The step is the last cycle of the counterexample, counted from 0. With one local token the index plus one names a token that does not exist, so that fault was also run with the harness at 16 tags (two local tokens), where it names the other one. The unchanged RTL at 16 tags passes the same task to 14 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -376,7 +376,7 @@ For every entry of a bank the harness forms the condition under which the RTL wr
 
 The group sizes are module parameters whose defaults give the full-size groups, so the proofs run the shipped RTL with smaller values. The lists inside ``atl_rob`` keep their ID bank of 32 at 4 IDs, so ``rob_gates`` builds one more list of its own with ``ID_BANK`` 2. Every task is an unbounded proof with ``abc pdr``, limited to 300 s. ``rob_gates`` maps the RAM models to flops first, because without that the trace of a failed proof cannot be written and the run ends in a tool error.
 
-The R output queue and the R output register of the reorder buffer are not in a gate proof any more. The queue is an ``atl_gated_bank`` with one group, which the gated bank proof covers, and the register slice runs its unit tests with the gates in place, which fail if a gate stays shut when a register must load.
+The R output queue and the R output register of the reorder buffer are in no gate proof. The queue is an ``atl_gated_bank`` with one group, which the gated bank proof covers, and the register slice runs its unit tests with the gates in place, which fail if a gate stays shut when a register must load.
 
 Each proof can fail. ``make formal_gate_mutants`` applies every deliberate test bug of ``dv/formal/gate_mutants.tsv`` to its own copy of ``rtl/`` and ``dv/formal/`` and runs the row's proof on it. A row counts as caught only if the proof ends with a failed ``a_write_gated`` of the row's own check. A passing proof, a build or tool error, a time-out or a failure in another check counts as not caught, and the target fails unless every row is caught. The bugs below are deliberate, and none of them is in the RTL.
 
@@ -449,7 +449,7 @@ Each proof can fail. ``make formal_gate_mutants`` applies every deliberate test 
      - ``rob_gates``
      - ``u_attr_check``, token 0
 
-All twelve rows were caught in one ``make formal_gate_mutants MUTANT_JOBS=2`` run on the present RTL, and the table gives the checks that failed in it. Every counterexample failed at step 2, the first rising edge, because the harness starts from any state. The check does not see the data, so it says nothing about an entry decode that writes the wrong entry of an open group, which the unit tests and checkers cover. It also covers only the write conditions that the harness names. A new write path added to a bank must be added to its harness too, or a write through it with the gate shut would go unseen.
+All twelve rows were caught in one ``make formal_gate_mutants MUTANT_JOBS=2`` run on this RTL, and the table gives the checks that failed in it. Every counterexample failed at step 2, the first rising edge, because the harness starts from any state. The check does not see the data, so it says nothing about an entry decode that writes the wrong entry of an open group. It also covers only the write conditions that the harness names. A new write path added to a bank must be added to its harness too, or a write through it with the gate shut would go unseen.
 
 Gated flop bank
 ---------------
@@ -517,7 +517,7 @@ The task ``gated_bank_gates`` is an unbounded proof with ``abc pdr``. We applied
 Results
 -------
 
-``make formal`` runs the fourteen tasks as separate make targets, so ``make -j2 formal`` runs two at a time. A bounded proof (``abc bmc3``) checks every property in every cycle from reset up to its depth and says nothing past it. The times are wall-clock times of one ``make -j2 formal`` run on the shared machine.
+``make formal`` runs the fourteen tasks as separate make targets, so ``make -j2 formal`` runs two at a time, with ``rob_returns`` and ``rob_safety`` first and the others beside them. A bounded proof (``abc bmc3``) checks every property in every cycle from reset up to its depth and says nothing past it. The times are wall-clock times of one ``make -j2 formal`` run on this RTL, on a shared 8-core machine. The whole run took 174 s.
 
 .. list-table::
    :header-rows: 1
@@ -531,17 +531,17 @@ Results
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 25 s
+     - 34 s
    * - ``ort_progress``
      - ``smtbmc`` Bitwuzla, k-induction
      - induction length 2
      - proved
-     - 19 s
+     - 29 s
    * - ``rob_safety``
      - ``abc bmc3``
      - 11 cycles
      - no failure up to depth
-     - 66 s
+     - 62 s
    * - ``rob_progress``
      - ``abc bmc3``
      - 14 cycles
@@ -551,22 +551,22 @@ Results
      - ``abc bmc3``
      - 17 cycles
      - no failure up to depth
-     - 95 s
+     - 131 s
    * - ``rob_reach``
      - ``smtbmc`` Yices, cover
      - 17 cycles
      - every cover reached
-     - 14 s
+     - 18 s
    * - ``completer_drain``
      - ``abc bmc3``
      - 10 cycles
      - no failure up to depth
-     - 23 s
+     - 34 s
    * - ``gated_bank_gates``
      - ``abc pdr``
      - unbounded
      - proved
-     - 4 s
+     - 5 s
    * - ``rob_gates``
      - ``abc pdr``
      - unbounded
@@ -576,7 +576,7 @@ Results
      - ``abc pdr``
      - unbounded
      - proved
-     - 2 s
+     - 3 s
    * - ``health_gates``
      - ``abc pdr``
      - unbounded
@@ -598,11 +598,11 @@ Results
      - proved
      - under 1 s
 
-The whole ``make -j2 formal`` took 138 s, with ``rob_safety`` and ``rob_returns`` started first and the other tasks beside them. Run alone, ``rob_safety`` took 149 s before the reorder buffer's token reads were split into their tag and local parts, and 66 s after, and ``rob_returns`` took 108 s (``make formal_rob_returns``), on a shared machine. The bounded depths are what fits the budget of about 5 minutes. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. No array read of the reorder buffer can pass the end of its array.
+The bounded depths keep ``make -j2 formal`` to a few minutes, because the time of a bounded step grows fast with its depth. In the run above, steps 9 and 10 of ``rob_safety`` took 13 s and 27 s, steps 15 and 16 of ``rob_returns`` 28 s and 88 s, and steps 8 and 9 of ``completer_drain`` 3 s and 27 s. The reorder-buffer tasks map the RAMs to flops and replace undefined bits by free values before ``abc``, because the AIGER writer refuses them. No array read of the reorder buffer can pass the end of its array.
 
-We tried to make ``rob_safety`` unbounded before settling on a bounded check, on a first version of the present harness that used IDs 0 and 1. ``abc pdr`` had not finished after 8 minutes, with several properties still timing out in its frames. k-induction (``smtbmc`` with Yices, induction length 4) failed its induction step on ``a_ret_owed`` and ``a_ready_head_done``, from states that cannot be reached from reset. Closing it needs invariants that tie the next-pointer RAMs, the walk and park registers, the ready queues and both output queues to the shadow, and we have not written them. A deeper bounded check does not fit either. ``smtbmc`` with Yices had not finished step 9 after 4 minutes, and with ``abc bmc3`` step 10 of ``rob_safety`` alone took 60 s in the run above, nearly five times step 9. ``rob_progress`` is cheaper (its step 13 took 4 s), and we have not run it deeper than 14 cycles.
+``rob_safety`` is a bounded check, because an unbounded proof needs invariants that tie the next-pointer RAMs, the walk and park registers, the ready queues and both output queues to the shadow, and we have not written them. ``rob_progress`` is cheaper (its step 13 took 3 s in the run above), but it has not been run deeper than 14 cycles.
 
-Each new property can fail. We applied one-line faults to a copy of the RTL and ran the task on it. The step is the last cycle of the counterexample, counted from 0.
+Each property of these tasks can fail. We applied one-line faults to copies of the RTL and ran the task on each, all on this RTL. The step is the last cycle of the counterexample, counted from 0.
 
 .. list-table::
    :header-rows: 1
@@ -629,7 +629,7 @@ Each new property can fail. We applied one-line faults to a copy of the RTL and 
      - ``rob_safety``
      - ``a_sure_done`` failed at step 9
 
-In the head fault a completion behind the head of an ID pushes that head into the ready queue, and the walk waits on it for good. ``rob_safety`` sees the wrong ready bit three cycles after the completion. ``rob_progress`` sees it when a completed write has waited more than 7 cycles behind the stuck walk. With the earlier harness (8 link tags, 4 IDs) this fault was not found at depth 11. The ``a_take_done`` and ``a_gap_b`` rows were run on the present RTL with its output registers. The other reorder-buffer rows were run before the output registers were added, and so was the completer row, which also predates ``port_en`` in the completer harness. None of them has been run again since. The table row was run on the present gate proof. The proofs found no fault in the RTL.
+In the head fault a completion behind the head of an ID pushes that head into the ready queue, and the walk waits on it for good. ``rob_safety`` sees the wrong ready bit three cycles after the completion, and ``rob_progress`` sees it when a completed write has waited more than 7 cycles behind the stuck walk. With ``a_ready_head_done``, ``a_sure_done`` and ``a_take_done`` left out, ``rob_safety`` passes to its depth on the head fault and on the walk fault alike, so within that depth only the list properties find them. The proofs found no fault in the RTL.
 
 Limits
 ------
@@ -641,11 +641,11 @@ Simulation
 
 The properties of the gated bank are written as concurrent SVA in ``rtl/checkers/atl_gated_bank_chk.sv``, which is bound to every ``atl_gated_bank`` in both builds and in the unit testbenches that use it. There ``a_group_en``, ``a_write``, ``a_hold`` and ``a_reset`` each cover one property of the harness for every bank instance, at its own size.
 
-With the checker bound, the targets below passed on the project simulator and no assertion fired: ``make test_unit_rob`` (22 tests), ``make test_unit_completer`` (12), ``make test_unit_timeout`` (11), ``make test_top`` (13), ``make test_timeout`` (6), ``make test_health`` (5) and ``make test_bridge`` (7). We also ran the bank's unit testbench on copies of the bank with one-line faults. With the group enable decoding the next group, ``a_group_en`` and ``a_write`` fired. With reset left out of the enable, ``a_group_en`` and ``a_reset`` fired. With an entry decode that compares the low address bit only, ``a_hold`` fired at 4 entries per group. At 2 entries per group that fault changes nothing, because the group clock already selects between the two entries.
+With the checker bound, every target of ``make test`` passed in the CI run of release 1.1 and no assertion fired, because a fired assertion fails its target. The runs on this RTL in the table below bind it as well. We also ran the bank's unit testbench on copies of the bank with one-line faults. With the group enable decoding the next group, ``a_group_en`` and ``a_write`` fired. With reset left out of the enable, ``a_group_en`` and ``a_reset`` fired. With an entry decode that compares the low address bit only, ``a_hold`` fired at 4 entries per group. At 2 entries per group that fault changes nothing, because the group clock already selects between the two entries.
 
 Every property above is also written as concurrent SVA in the unit's bound checker (``rtl/checkers/atl_rob_chk.sv``, ``rtl/checkers/atl_completer_chk.sv``) under the same name, with a model of the same kind at full size, and the reorder buffer's neighbour rules are asserted there. The completer checker finds the requests that a marker waits for by arrival order rather than by a snapshot, and the ``a_slot_*`` properties use the completer's own allocation and transmit pick as their events. The checkers are bound in the unit testbenches and in both top-level builds.
 
-The table below lists the runs of the targets that bind these checkers, with ``JOBS=2``. No assertion fired in any of them.
+The table below lists the runs on this RTL of the targets that bind these checkers. No assertion fired in any of them.
 
 .. list-table::
    :header-rows: 1
@@ -655,16 +655,16 @@ The table below lists the runs of the targets that bind these checkers, with ``J
      - Tests passed
    * - ``make test_unit_rob``
      - project simulator (``tools/``)
-     - 29 of 29
+     - 40 of 40
    * - ``make test_unit_rob SIM=verilator``
      - Verilator
-     - 29 of 29
+     - 40 of 40
    * - ``make test_unit_completer``
      - project simulator
-     - 9 of 9
+     - 13 of 13
    * - ``make test_unit_completer SIM=verilator``
      - Verilator
-     - 9 of 9
+     - 13 of 13
    * - ``make test_bridge``
      - project simulator
      - 7 of 7
@@ -672,11 +672,11 @@ The table below lists the runs of the targets that bind these checkers, with ``J
      - Verilator
      - 7 of 7
 
-The requester build binds the reorder-buffer checker as well, and its top-level targets were not run with the new properties. The two ``test_unit_rob`` rows were run on the present RTL, one target at a time, with every property of the checker including the credit properties below. The other rows were run before the output registers and ``port_en`` were added, and without ``a_ready_head_done`` or the credit properties. The completer bench now has 12 tests, and its runs on the present RTL are not recorded on this page.
+The requester build binds the reorder-buffer checker as well, and its top-level targets passed with it in the CI run of release 1.1.
 
-In the checker the credit properties (``a_rsv``, ``a_local_free``, ``a_rsv_capacity``, ``a_local_capacity``) take the R beats and responses from AXI and keep the counts from the return ports, as the harness does, and not from the buffer's own release and done strobes. The slot delay is fixed at 2 there, so a change of ``RELEASE_DELAY`` in the buffer fires them. ``a_rsv_return_due`` and the lane properties ``a_local_return_rd`` and ``a_local_return_wr`` keep their existing form, which starts from the buffer's release and done strobes. We ran ``make test_unit_rob`` on two faulty copies. With ``RELEASE_DELAY`` set to 3, every test passed in the bench's own model, but ``a_rsv`` fired and the target failed. With the slot returned from the first flop of the delay line, the bench's model failed 23 of 29 tests, and the checker printed no failure in that run.
+In the checker the credit properties (``a_rsv``, ``a_local_free``, ``a_rsv_capacity``, ``a_local_capacity``) take the R beats and responses from AXI and keep the counts from the return ports, as the harness does, and not from the buffer's own release and done strobes. The slot delay is fixed at 2 there, so a change of ``RELEASE_DELAY`` in the buffer fires them. ``a_rsv_return_due`` and the lane properties ``a_local_return_rd`` and ``a_local_return_wr`` start from the buffer's release and done strobes instead. We ran ``make test_unit_rob`` on two faulty copies of this RTL. With ``RELEASE_DELAY`` set to 3, all 40 tests passed in the bench's own model, but ``a_rsv`` fired and the target failed. With the slot returned from the first flop of the delay line, the bench's model failed 31 of the 40 tests, each at a slot that came back one cycle after its beat, and the checker printed no failure in that run.
 
-The first bound we set for ``a_gap_r`` was 6 cycles, the same as for B, and it fired in the unit tests on the first read of every test. A read needs two more cycles through the beat stages and the output queue, so the bound was 8 for R. The output registers add one cycle to each channel, so the bounds are now 9 for R and 7 for B, in the harness and in the checker alike. The two fault runs in simulation were made before the output registers were added. With the walk fault above applied to a copy, the unit tests failed 13 of 20, with the checker firing in every failed test. With the head fault applied to a copy, ``make test_unit_rob SIM=verilator`` failed its first test when ``a_ready_head_done`` fired at 39 ns. Verilator stops at the first failed assertion, so the other 19 tests did not run.
+The gap bounds are 9 cycles for R and 7 for B, in the harness and in the checker alike. The R bound is two cycles longer, because a read needs two more cycles through the beat stages and the output queue. With the walk fault above applied to a copy, the bench's model failed 24 of the 40 unit tests, and the checker fired in every failed test and in no other (``a_take_done`` in 20 of them). With the head fault applied to a copy, ``make test_unit_rob SIM=verilator`` failed its first test when ``a_ready_head_done`` fired at 39 ns. Verilator stops at the first failed assertion, so the other 39 tests did not run and count as failed.
 
 Running
 -------
