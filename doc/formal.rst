@@ -116,7 +116,7 @@ Both tasks are unbounded proofs by k-induction (``smtbmc`` with Bitwuzla, induct
 
 In simulation, the checker ran with the table's unit tests at 8 and 64 tags under Verilator, and every test passed. The simulator in ``tools/`` elaborates the requester build with the checker bound.
 
-Each property can fail. We applied one-line faults to a copy of the RTL and ran a bounded check of up to 12 cycles, with the property alone where another one failed first. Every property below failed at the trace depth shown.
+Each property can fail. We applied one-line faults to copies of this RTL and ran ``ort_safety`` on each, and ``ort_progress`` as well for the last row. Every fault failed the proof in its induction step. We then ran the same task as a bounded check of 12 cycles (``mode bmc`` with ``smtbmc --keep-going``). Because that engine carries on past a failed property, it gives the first failing step of each property, as a run of that property alone would. The table gives this step, counted from 0 with reset in step 0, for the properties that each fault was aimed at. Some faults failed other properties at the same step or earlier as well, for example ``a_cpl_distinct`` at step 3 when an abort is accepted in any state but FREE.
 
 .. list-table::
    :header-rows: 1
@@ -137,8 +137,8 @@ Each property can fail. We applied one-line faults to a copy of the RTL and ran 
      - ``a_late_taken``
      - 4
    * - Return done releases a tag whose link is not FREE
-     - ``a_alloc_unused``, ``a_alloc_done``, ``a_listed_unused``, ``a_release_once``
-     - 10, 11, 5, 5
+     - ``a_release_distinct``, ``a_listed_unused``, ``a_release_once``, ``a_alloc_unused``, ``a_alloc_done``
+     - 4, 5, 5, 10, 11
    * - Abort lanes ignore a same-cycle response
      - ``a_release_distinct``
      - 4
@@ -167,7 +167,10 @@ Each property can fail. We applied one-line faults to a copy of the RTL and ran 
      - ``a_quarantine``
      - 4
    * - Head abort never taken
-     - ``a_head_abort_taken``
+     - ``a_head_abort_taken``, ``a_tx_discard``
+     - 3, 3
+   * - Grant given without ``req_send``
+     - ``a_tx_grant``
      - 3
    * - Drain release never taken
      - ``a_release_taken``
@@ -494,7 +497,7 @@ Unlike the unit proofs, this one keeps the latch model of ``atl_clock_gate`` and
    * - ``a_reset``
      - After a cycle in reset, every entry of the bank with reset holds its reset value.
 
-The task ``gated_bank_gates`` is an unbounded proof with ``abc pdr``. We applied one-line faults to a copy of the bank and ran the task on each. Where the enable properties would fail first, we also ran the copy with them removed, to see that the gate model itself loses the write. The clock takes two solver steps per cycle, and the steps below count from 0.
+The task ``gated_bank_gates`` is an unbounded proof with ``abc pdr``. We applied one-line faults to copies of this RTL and ran the task on each. Where the enable properties failed, we also ran the copy with all three of them removed from the harness, to see whether the gate model itself loses the write. The clock takes two solver steps per cycle, and the steps below count from 0. The enable properties are checked in every step from any start state, so a wrong enable fails them at step 0. The other steps are those of the trace that ``abc pdr`` returned, which need not be the shortest.
 
 .. list-table::
    :header-rows: 1
@@ -502,15 +505,15 @@ The task ``gated_bank_gates`` is an unbounded proof with ``abc pdr``. We applied
    * - Fault
      - Result
    * - Group enable decodes the next group
-     - ``a_*_group_en`` failed. Without them, ``a_odd_write`` failed at step 3.
+     - ``a_reset_group_en``, ``a_store_group_en`` and ``a_odd_group_en`` failed at step 0. Without them, ``a_odd_write`` failed at step 3.
    * - Reset left out of the group enable
-     - ``a_reset_group_en`` failed. Without it, ``a_reset`` failed at step 3.
+     - ``a_reset_group_en`` failed at step 0. Without the enable properties, ``a_reset`` failed at step 3.
    * - Every gate always open
-     - ``a_reset_group_en`` and ``a_store_group_en`` failed
+     - ``a_reset_group_en``, ``a_store_group_en`` and ``a_odd_group_en`` failed at step 0. Without them the task passed, because an open gate writes only the addressed entry.
    * - Address range check left out (address 7 opens the last odd group)
-     - ``a_odd_group_en`` failed
+     - ``a_odd_group_en`` failed at step 0. Without the enable properties the task passed, because address 7 writes no entry.
    * - A group's enable also covers the first entry of the next group
-     - ``a_*_group_en`` failed. Without them the task passed, because a spare enable changes no data.
+     - ``a_reset_group_en``, ``a_store_group_en`` and ``a_odd_group_en`` failed at step 0. Without them the task passed, because a spare enable changes no data.
    * - Entry decode compares the low address bit only
      - ``a_odd_hold`` failed at step 3
 
@@ -641,7 +644,7 @@ Simulation
 
 The properties of the gated bank are written as concurrent SVA in ``rtl/checkers/atl_gated_bank_chk.sv``, which is bound to every ``atl_gated_bank`` in both builds and in the unit testbenches that use it. There ``a_group_en``, ``a_write``, ``a_hold`` and ``a_reset`` each cover one property of the harness for every bank instance, at its own size.
 
-With the checker bound, every target of ``make test`` passed in the CI run of release 1.1 and no assertion fired, because a fired assertion fails its target. The runs on this RTL in the table below bind it as well. We also ran the bank's unit testbench on copies of the bank with one-line faults. With the group enable decoding the next group, ``a_group_en`` and ``a_write`` fired. With reset left out of the enable, ``a_group_en`` and ``a_reset`` fired. With an entry decode that compares the low address bit only, ``a_hold`` fired at 4 entries per group. At 2 entries per group that fault changes nothing, because the group clock already selects between the two entries.
+With the checker bound, every target of ``make test`` passed in a CI run of this RTL and no assertion fired, because a fired assertion fails its target. The runs on this RTL in the table below bind it as well. We also ran ``make test_unit_gated_bank`` on copies of this RTL with three of the faults above. That testbench does not bind the checker, so we ran each copy a second time with the checker added to the testbench's file list. With the group enable decoding the next group, all 12 tests of the four configurations failed against the testbench's model, and ``a_group_en`` and ``a_write`` fired. With reset left out of the enable, the 6 tests of the two configurations with reset failed, and ``a_group_en`` and ``a_reset`` fired. With an entry decode that compares the low address bit only, the 6 tests at 4 entries per group failed and ``a_hold`` fired. The tests at 2 entries per group passed, because the group clock already selects between the two entries.
 
 Every property above is also written as concurrent SVA in the unit's bound checker (``rtl/checkers/atl_rob_chk.sv``, ``rtl/checkers/atl_completer_chk.sv``) under the same name, with a model of the same kind at full size, and the reorder buffer's neighbour rules are asserted there. The completer checker finds the requests that a marker waits for by arrival order rather than by a snapshot, and the ``a_slot_*`` properties use the completer's own allocation and transmit pick as their events. The checkers are bound in the unit testbenches and in both top-level builds.
 
@@ -672,7 +675,7 @@ The table below lists the runs on this RTL of the targets that bind these checke
      - Verilator
      - 7 of 7
 
-The requester build binds the reorder-buffer checker as well, and its top-level targets passed with it in the CI run of release 1.1.
+The requester build binds the reorder-buffer checker as well, and its top-level targets passed with it in a CI run of this RTL.
 
 In the checker the credit properties (``a_rsv``, ``a_local_free``, ``a_rsv_capacity``, ``a_local_capacity``) take the R beats and responses from AXI and keep the counts from the return ports, as the harness does, and not from the buffer's own release and done strobes. The slot delay is fixed at 2 there, so a change of ``RELEASE_DELAY`` in the buffer fires them. ``a_rsv_return_due`` and the lane properties ``a_local_return_rd`` and ``a_local_return_wr`` start from the buffer's release and done strobes instead. We ran ``make test_unit_rob`` on two faulty copies of this RTL. With ``RELEASE_DELAY`` set to 3, all 40 tests passed in the bench's own model, but ``a_rsv`` fired and the target failed. With the slot returned from the first flop of the delay line, the bench's model failed 31 of the 40 tests, each at a slot that came back one cycle after its beat, and the checker printed no failure in that run.
 
