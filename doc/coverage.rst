@@ -37,7 +37,7 @@ A coverage point is counted once per source position, so instances and parameter
 Results
 -------
 
-The figures below come from the run of ``make coverage`` inside ``.ci/run``, over the unit benches and the top-level targets of both builds, with the exclusions applied. The register slice, the gated flop bank and the read stage are counted under common, where their own unit benches and every unit that uses them reach them. All 53 cover points were hit, the fewest being ``c_drain_start_in_alloc_cycle`` (2 hits) and ``c_response_meets_timeout`` (3).
+The figures below come from the run of ``make coverage`` inside ``.ci/run``, over the unit benches and the top-level targets of both builds, with the exclusions applied. The register slice, the gated flop bank and the read stage are counted under common, where their own unit benches and every unit that uses them reach them. All 53 cover points were hit, the fewest being ``c_drain_start_in_alloc_cycle`` and ``c_response_meets_timeout`` (3 hits each).
 
 .. list-table::
    :header-rows: 1
@@ -49,35 +49,35 @@ The figures below come from the run of ``make coverage`` inside ``.ci/run``, ove
      - 155 of 158 (98.1%)
      - 85 of 86 (98.8%)
    * - completer
-     - 314 of 316 (99.4%)
-     - 100 of 102 (98.0%)
+     - 310 of 312 (99.4%)
+     - 98 of 100 (98.0%)
    * - health
      - 217 of 217 (100%)
-     - 80 of 82 (97.6%)
+     - 81 of 82 (98.8%)
    * - ingress
      - 334 of 334 (100%)
-     - 146 of 146 (100%)
+     - 144 of 144 (100%)
    * - link
-     - 213 of 213 (100%)
-     - 130 of 132 (98.5%)
+     - 233 of 233 (100%)
+     - 152 of 154 (98.7%)
    * - ort
      - 169 of 169 (100%)
      - 80 of 80 (100%)
    * - regs
-     - 331 of 331 (100%)
-     - 77 of 80 (96.2%)
+     - 332 of 332 (100%)
+     - 81 of 82 (98.8%)
    * - rob
-     - 384 of 384 (100%)
-     - 180 of 182 (98.9%)
+     - 396 of 396 (100%)
+     - 178 of 180 (98.9%)
    * - rsp_match
      - 98 of 98 (100%)
-     - 32 of 32 (100%)
+     - 33 of 34 (97.1%)
    * - timeout
      - 178 of 178 (100%)
      - 82 of 84 (97.6%)
    * - Total
-     - 2,393 of 2,398 (99.8%)
-     - 992 of 1,006 (98.6%)
+     - 2,422 of 2,427 (99.8%)
+     - 1,014 of 1,026 (98.8%)
 
 
 Exclusions
@@ -117,16 +117,18 @@ These are the lines and branches that no test reached, with the stimulus that wo
      - Fill the FIFO, hold ready low until both output stages hold data, then pop one entry in the cycle a RAM read returns.
    * - ``atl_link_tx``, the response arm of the data lane's VC in the requester build
      - None. The requester build sends only requests on the data lane, so the arm cannot be reached there, and the bridge build has its own copy of the line.
-   * - ``atl_health``, ``drain_limit`` when ``drain_timeout_ticks`` is 0
-     - Start a drain with DRAIN_TIMEOUT set to 0, which the register map gives as one tick.
    * - ``atl_health``, a drain slot held in ``DRAIN_WALK_REQ``
      - None. The single drain answer port lets at most one slot enter ``DRAIN_WALK_REQ`` in a cycle, and the release request takes that slot in the next one, so the hold arm cannot be reached.
    * - ``atl_completer_slots``, the single-group arm
      - Only built with one slot group, which no test build uses.
+   * - ``atl_rob``, the index of a single local token
+     - Only built with one local token (8 tags), which no coverage build uses.
+   * - ``atl_rsp_match``, a drain answer with more than one beat
+     - A drain answer message that carries data beats, which the matcher takes as another message.
    * - ``atl_link_pwr``, quiet counter saturated
      - More than 65,535 quiet cycles in the run state without entering low power.
-   * - ``atl_regs``, counter saturation and a ``HEALTH_THRESH`` write with one byte strobe
-     - A counter driven past 2^32 - 1 (or preset near it), and APB writes to ``HEALTH_THRESH`` with PSTRB 4'b0001 and 4'b0010.
+   * - ``atl_regs``, counter saturation
+     - A counter driven past 2^32 - 1, or preset near it.
    * - ``atl_timeout_timebase``, an epoch of 0 ticks
      - A class programmed with 0 epoch ticks.
    * - Hold arms of gated registers: ``prio_any_q`` in ``atl_rob_list``, ``bank_flags`` in ``atl_timeout``, ``waits_q`` in ``atl_completer_drain``

@@ -23,8 +23,8 @@ Missed targets and steps not run
      - Timed alone under the budgets of ``syn/unit_budgets.sdc``, the bridge build's completer misses by 5.2 ps before layout repair (``make synth``). Its layout meets the clock.
    * - Reduced-size layouts
      - Not run on this RTL, because every unit passes its layout at full size.
-   * - Time of ``.ci/run``
-     - 39 minutes (2,344 s) on an 8-core machine, against about half an hour. In that run ``idle_target`` took about 25 minutes, and the coverage model of each build about 22 minutes to compile.
+   * - Routed netlists of the bridge build on this RTL
+     - The bridge build's routed reorder buffer was proved equal to the RTL before the local signals of the reorder buffer's list were renamed to whole words, and not to this RTL. ``make gls_routed_<build>`` was run on the layouts of that RTL too. ``make synth`` gives the same unit netlists for both, and the requester build's routed reorder buffer was proved equal to this RTL.
 
 Weaknesses
 ----------

@@ -257,3 +257,10 @@ same ``make synth`` run.
 netlist tests on the builds stitched from these layouts. All control outputs
 are known after reset from X, and the traffic test matches the reference
 model.
+
+The layouts, these proofs and the routed netlist tests were run on the RTL
+before the local signals of the reorder buffer's list were renamed to whole
+words. ``make synth`` gives the same unit netlists for that RTL and this one,
+so the layouts stand for this RTL. The requester build's routed reorder
+buffer was also proved equal to this RTL. The bridge build's was not checked
+again, and the known-issues list says so.
