@@ -23,7 +23,7 @@ Missed targets and steps not run
      - Timed alone under the budgets of ``syn/unit_budgets.sdc``, the bridge build's completer misses by 5.2 ps before layout repair (``make synth``). Its layout meets the clock.
    * - Reduced-size layouts
      - Not run on this RTL, because every unit passes its layout at full size.
-   * - Routed netlists of the bridge build on this RTL
+   * - Routed netlist checks on this RTL
      - The bridge build's routed reorder buffer was proved equal to the RTL before the local signals of the reorder buffer's list were renamed to whole words, and not to this RTL. ``make gls_routed_<build>`` was run on the layouts of that RTL too. ``make synth`` gives the same unit netlists for both, and the requester build's routed reorder buffer was proved equal to this RTL.
 
 Weaknesses
